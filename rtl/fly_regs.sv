@@ -1,0 +1,21 @@
+module fly_regs
+  import fly_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    rst_n,
+  input  logic                    psel,
+  input  logic                    penable,
+  input  logic                    pwrite,
+  input  logic [APB_ADDR_W-1:0]   paddr,
+  input  logic [APB_DATA_W-1:0]   pwdata,
+  input  logic [APB_DATA_W/8-1:0] pstrb,
+  input  logic [2:0]              pprot,
+  output logic [APB_DATA_W-1:0]   prdata,
+  output logic                    pready,
+  output logic                    pslverr,
+  fly_cfg_if.regs                 cfg,
+  fly_seq_regs_if.regs            seq,
+  fly_status_if.sink              status [NUM_CH],
+  output logic                    irq
+);
+endmodule
