@@ -1,0 +1,41 @@
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F := rtl/fly_top.f
+LINT_F := $(RTL_F) rtl/fly_chk.f
+
+.PHONY: all ci tools lint test elab model mutants clean
+
+all: ci
+
+ci: tools lint test elab
+
+tools:
+	@for tool in verilator slang $(TOOLS_NEEDED); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+lint:
+	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt -f $(LINT_F)
+	slang --top fly_top -f $(LINT_F)
+
+test:
+	@mkdir -p $(BUILD)/test
+	SIM_CMD="$(SIM_CMD)" BUILD="$(BUILD)" JOBS="$(JOBS)" bash dv/run_tests.sh
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) --top fly_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@cat $(BUILD)/elab/elab.log
+
+model:
+	$(MAKE) -C model
+
+mutants:
+	SIM_CMD="$(SIM_CMD)" BUILD="$(BUILD)" JOBS="$(JOBS)" bash dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,488 @@
+Fernley-DMC interface specification
+===================================
+
+Fernley-DMC is a two-channel LPDDR4/LPDDR4X memory controller. Three AXI4 slave ports share two 16-bit
+channels, each with one or two ranks of x16 dies or byte-mode die pairs. The controller runs from one clock
+``clk`` and talks to its PHY at a 1:4 ratio, so one controller cycle spans four DRAM clocks, carries at most
+one command per channel and moves 128 bits of data per channel. A BL16 burst moves 32 bytes (a chunk) in two
+cycles. This document specifies everything seen at the ports and registers.
+
+Clock and reset
+---------------
+
+All ports are synchronous to the rising edge of ``clk``. At set point 0 ``clk`` runs at 533 MHz; at lower set
+points the SoC slows it by the same ratio as the DRAM clock, and it changes ``clk`` only between the fall and
+the rise of ``phy_init_complete`` during a frequency-change handshake.
+
+``rst_n`` is a synchronous, active-low reset of the whole block. While it is low:
+
+* every ready output (``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``pready``, ``fc_req_ready``)
+  and every valid or request output (``s_axi_bvalid``, ``s_axi_rvalid``, ``fc_rsp_valid``, ``irq``,
+  ``phy_cmd_valid``, ``phy_wrdata_en``, ``phy_rddata_en``, ``phy_init_start``, ``phy_ctrlupd_req``,
+  ``phy_phyupd_ack``) is low, including before the first clock edge of the reset;
+* ``dram_reset_n`` is low.
+
+Queued and in-flight transactions are dropped by reset, so the AXI masters must be reset with the controller.
+DRAM contents are lost. In the first cycle after ``rst_n`` rises every AXI port and the APB port accept
+transfers. ``dram_reset_n`` stays low until a sequencer script raises it. Transactions wait in the queues
+until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset.
+
+Ports
+-----
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+Each AXI signal of the top is an array indexed by port (0 to 2), for example ``s_axi_arvalid[1]``.
+
+========================= ===== ===== ==================================================
+Signal                    Dir   Width Notes
+========================= ===== ===== ==================================================
+``s_axi_awid``            in    4
+``s_axi_awaddr``          in    34    byte address
+``s_axi_awlen``           in    8     beats minus one
+``s_axi_awsize``          in    3     up to 16 bytes a beat
+``s_axi_awburst``         in    2     FIXED gives SLVERR
+``s_axi_awlock``          in    1     exclusive completes as normal, OKAY
+``s_axi_awcache``         in    4     ignored
+``s_axi_awprot``          in    3     ignored
+``s_axi_awqos``           in    4     ignored (writes have no class)
+``s_axi_awvalid/awready`` in/out
+``s_axi_wdata``           in    128
+``s_axi_wstrb``           in    16
+``s_axi_wlast``           in    1
+``s_axi_wvalid/wready``   in/out
+``s_axi_bid``             out   4
+``s_axi_bresp``           out   2
+``s_axi_bvalid/bready``   out/in
+``s_axi_ar*``             in          as the AW group; ``arqos`` selects the class
+``s_axi_rid``             out   4
+``s_axi_rdata``           out   128
+``s_axi_rresp``           out   2
+``s_axi_rlast``           out   1
+``s_axi_rvalid/rready``   out/in
+========================= ===== ===== ==================================================
+
+APB4 slave
+~~~~~~~~~~
+
+``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``,
+``prdata[31:0]``, ``pready``, ``pslverr``. Accesses are word aligned and ``pstrb`` and ``pprot`` are ignored
+(every write writes the whole word). Every access completes in its first access cycle except a read of
+``UC_DATA``, which takes one wait state.
+
+Frequency-change request port and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ===== ===== ==========================================================================
+Signal               Dir   Width Notes
+==================== ===== ===== ==========================================================================
+``fc_req_valid``     in    1     request a switch to set point ``fc_req_sp``
+``fc_req_ready``     out   1     high when the request can be queued (at most one pending request)
+``fc_req_sp``        in    2     target set point, 0 to 2
+``fc_rsp_valid``     out   1     one-cycle pulse when the request has completed
+``fc_rsp_abort``     out   1     with ``fc_rsp_valid``: the switch was aborted, the origin set point is active
+``irq``              out   1     level, ``|(IRQ_STATUS & IRQ_ENABLE)``
+==================== ===== ===== ==========================================================================
+
+A request for the set point that is already active completes without a script: ``fc_rsp_valid`` pulses
+with ``fc_rsp_abort`` low, at the earliest two cycles after the request handshake.
+
+PHY interface
+~~~~~~~~~~~~~
+
+The command, write-data and read-data groups are arrays indexed by channel (0 or 1).
+
+======================== ===== ===== =========================================================================
+Signal                   Dir   Width Notes
+======================== ===== ===== =========================================================================
+``phy_cmd_valid``        out   1     a command in this cycle
+``phy_cmd``              out   4     command code, table below
+``phy_cs``               out   2     rank mask, one-hot for traffic, any non-zero mask for script commands
+``phy_bank``             out   3
+``phy_row``              out   18
+``phy_col``              out   6     column bits C9 to C4 (C3 to C0 are zero for BL16)
+``phy_ma``               out   6     mode-register address of MRW and MRR
+``phy_op``               out   8     MRW data, MPC operand
+``phy_wrdata_en``        out   1
+``phy_wrdata``           out   128
+``phy_wrdata_mask``      out   16    1 = byte not written
+``phy_rddata_en``        out   1
+``phy_rddata_valid``     in    1
+``phy_rddata``           in    128
+``phy_init_start``       out   1     shared: frequency change request
+``phy_init_freq``        out   2     shared: set point of the PHY
+``phy_init_complete``    in    1     shared: PHY idle (high) or changing (low)
+``phy_ctrlupd_req/ack``  out/in      shared
+``phy_phyupd_req/ack``   in/out      shared
+``dram_reset_n``         out   1     shared, DRAM reset
+======================== ===== ===== =========================================================================
+
+=============== ==== ====================================================
+Command         Code Fields used
+=============== ==== ====================================================
+NOP             0    none (never sent with ``phy_cmd_valid`` high)
+ACT             1    cs, bank, row
+RD              2    cs, bank, col
+WR              3    cs, bank, col (all 32 bytes written)
+MWR             4    cs, bank, col (masked write)
+PRE             5    cs, bank
+PREab           6    cs
+REFab           7    cs
+REFpb           8    cs, bank
+MRW             9    cs, ma, op
+MRR             10   cs, ma
+PDE             11   cs
+PDX             12   cs
+SRE             13   cs
+SRX             14   cs
+MPC             15   cs, op (0x4F ZQ calibration start, 0x51 ZQ calibration latch)
+=============== ==== ====================================================
+
+Fields that a command does not use are don't care. CA encoding and CKE belong to the PHY.
+
+PHY timing rules
+~~~~~~~~~~~~~~~~
+
+The latencies below are fields of the active timing bank (see `Timing banks`_).
+
+* Write data. For a WR or MWR in cycle *t*, ``phy_wrdata_en`` is high in cycles *t* + ``wrlat`` and
+  *t* + ``wrlat`` + 1. The first cycle carries chunk bytes 0 to 15, the second bytes 16 to 31. WR is used only
+  when every byte of the chunk is written; otherwise MWR is used and the mask marks the bytes not written.
+* Read data. For a RD or MRR in cycle *t*, ``phy_rddata_en`` is high in cycles *t* + ``rddata_en`` and
+  *t* + ``rddata_en`` + 1. The PHY must return ``phy_rddata_valid`` exactly ``rdlat`` cycles after each
+  ``phy_rddata_en`` cycle, with bytes 0 to 15 first. The controller never back-pressures read data.
+* MRR data. The mode-register value is byte 0 of the first data cycle. In byte mode the second die's value is
+  byte 1. Other bytes are don't care.
+* Frequency change. The controller drives ``phy_init_freq`` and raises ``phy_init_start``. The PHY drops
+  ``phy_init_complete`` to take the request (the clock may change from then on) and raises it again when
+  done. The controller then drops ``phy_init_start``. The PHY must keep ``phy_init_complete`` high while it is
+  idle.
+* Controller update. The controller raises ``phy_ctrlupd_req``, the PHY raises ``phy_ctrlupd_ack``, the
+  controller drops the request and the PHY drops the acknowledge.
+* PHY update. The PHY raises ``phy_phyupd_req``. The controller runs the PHY-update script, which raises
+  ``phy_phyupd_ack`` once the command bus is quiet. The PHY drops the request and the controller drops the
+  acknowledge.
+
+Transactions
+------------
+
+Chunks and address map
+~~~~~~~~~~~~~~~~~~~~~~
+
+The controller works in 32-byte chunks. Every AXI burst is split into the chunks it touches. The chunk
+address is AXI address bits 33 to 5 (29 bits), and each DRAM address bit takes one of them through the
+``MAP0`` to ``MAP4`` registers: one channel bit, one rank bit, three bank bits, 18 row bits and six column
+bits. Each bank bit can be XORed with a selected row bit (``BANK_XOR``). Row bits at or above
+``DEV.ROW_BITS`` are zero, and the rank bit is zero with one rank. Software must program a map in which
+distinct chunk addresses below the capacity give distinct DRAM addresses; the reset map is such a map.
+
+Bursts
+~~~~~~
+
+INCR and WRAP bursts of any legal AXI length and size, narrow and unaligned, are supported. A burst must not
+cross a 4 KB boundary (AXI rule). Read data of a narrow beat is placed on the byte lanes of its address, and
+the other lanes are don't care. Writes honour ``wstrb``.
+
+==================================================== ========================================================
+Case                                                 Response
+==================================================== ========================================================
+FIXED burst                                          SLVERR, no DRAM access, W beats taken and dropped
+any byte of the burst at or above ``CAPACITY``       DECERR, no DRAM access, W beats taken and dropped
+exclusive access (``axlock`` = 1)                    performed as a normal access, OKAY
+all other bursts                                     OKAY
+==================================================== ========================================================
+
+An error read returns ``arlen`` + 1 beats with the error response, in its place in per-ID order. An error
+write returns its B in its place in AW order.
+
+Classes
+~~~~~~~
+
+A read whose ``arqos`` is at least ``SCHED1.QOS_THR`` is high priority. Writes have no class. High-priority
+reads have entries, slots and queue entries kept for them and bypass best-effort traffic in every stage.
+A high-priority read completes within its unloaded latency plus tRC, tRFCpb and 16 cycles, under any
+best-effort load, in per-bank refresh mode. Excluded from that bound are: a high-priority read that shares its
+ID with an older best-effort read, self-refresh exit, and a frequency switch.
+
+Ordering
+~~~~~~~~
+
+=============================================================== ===============================================
+Requests that meet                                              Outcome
+=============================================================== ===============================================
+R of one port and one ID                                        in AR order
+B of one port                                                   in AW order (so also per ID)
+R or B of different IDs or ports                                order free; R beats of different IDs
+                                                                interleave only at 32-byte chunk boundaries
+read accepted after the B of a write, bytes overlapping         returns that write's data (or newer)
+read and write in flight together, bytes overlapping            the read sees either the old or the new data,
+                                                                byte by byte the same choice within a chunk
+two writes in flight together to one byte, different ports      the later-completing one is undefined; the
+                                                                byte ends with one of the two values
+two writes of one port to one byte                              the later in AW order wins
+read and write of one chunk entering one channel in one cycle   the write is ordered first
+any accepted transaction                                        completes exactly once, also across quiesce
+                                                                and frequency switches
+=============================================================== ===============================================
+
+A write's B is sent once the write is ordered in its channel queue, before its data has reached the DRAM.
+Any read accepted after that B is ordered behind it.
+
+Registers
+---------
+
+Every register is 32 bits wide. An access to an unmapped address, a write to a read-only register and a write
+that is refused get PSLVERR and have no effect. Reserved bits read as zero and are ignored on writes.
+
+========== =============== ====== ================================================================================
+Offset     Name            Access Fields (reset value)
+========== =============== ====== ================================================================================
+0x000      CTRL            rw     [0] TRAFFIC_EN (0), [1] CFG_HOLD (0)
+0x004      DEV             rw     [0] TWO_RANKS (0), [1] BYTE_MODE (0), [2] REF_PER_BANK (0), [12:8] ROW_BITS (16)
+0x008      CAPACITY        rw     [14:0] capacity in MiB (0x0800)
+0x010      MAP0            rw     COL0 to COL5 (1, 2, 3, 4, 5, 6)
+0x014      MAP1            rw     ROW0 to ROW5 (11 to 16)
+0x018      MAP2            rw     ROW6 to ROW11 (17 to 22)
+0x01c      MAP3            rw     ROW12 to ROW17 (23 to 28)
+0x020      MAP4            rw     BANK0, BANK1, BANK2, RANK, CH (7, 8, 9, 10, 0)
+0x024      BANK_XOR        rw     per bank bit *b*: [8b+4:8b] row bit, [8b+7] enable (0)
+0x030      SCHED0          rw     [9:0] AGE_CAP cycles (256), [20:16] WR_HI (12), [28:24] WR_LO (4)
+0x034      SCHED1          rw     [9:0] IDLE_CLOSE cycles, 0 never (64), [19:16] QOS_THR (12)
+0x040      REF             rw     [3:0] POSTPONE_MAX (8), [7:4] PULLIN_MAX (2), [31:16] MR4_INTERVAL (0)
+0x044      PWR             rw     [9:0] PD_IDLE cycles, 0 never (0), [31:16] SR_IDLE, 0 never (0)
+0x048      PWR_CTRL        rw     [1:0] SR_REQ, one bit per rank (0)
+0x04c      MR4_TABLE       rw     one 4-bit entry per MR4 rate code (0xC401_2333)
+0x060      SEQ_CTRL        wo     [0] START, [1] FC_REQ, [3:2] FC_SP; reads as zero
+0x064      SEQ_START       rw     [9:0] start address (0)
+0x068      SEQ_ENTRY01     rw     [9:0] switch entry for set point 0, [25:16] for set point 1 (0)
+0x06c      SEQ_ENTRY2U     rw     [9:0] switch entry for set point 2, [25:16] PHY-update entry (0)
+0x070      UC_ADDR         rw     [9:0] microcode address (0)
+0x074      UC_DATA         rw     microcode word at UC_ADDR
+0x080      STATUS          ro     [1:0] ACTIVE_SP, [2] SEQ_IDLE, [3] SEQ_HALTED, [4] SEQ_OWNS_BUS, [25:16] SEQ_PC
+0x084      REF_STATUS      ro     debt and power states, below
+0x088      SEQ_RESULT      ro     last MRR result taken by a script
+0x090      IRQ_STATUS      rw1c   [0] FC_DONE, [1] FC_ABORT, [2] SEQ_FAULT, [3] OVERTEMP, [4] REF_OVERDUE (0)
+0x094      IRQ_ENABLE      rw     same bits (0)
+0x098      Q_STATUS        ro     [5:0] read queue ch0, [13:8] read queue ch1, [20:16] write queue ch0,
+                                  [28:24] write queue ch1 (entries in use)
+0x09c      ID              ro     0x464C_0100
+0x100      TBANK0          rw     timing bank 0, ten words
+0x140      TBANK1          rw     timing bank 1, ten words
+0x180      TBANK2          rw     timing bank 2, ten words
+========== =============== ====== ================================================================================
+
+Field details:
+
+* ``MAP0`` to ``MAP4`` hold six 5-bit fields per word at bits [4:0], [9:5], [14:10], [19:15], [24:20] and
+  [29:25]. Each field is the index (0 to 28) of the chunk-address bit, which is AXI address bit index + 5.
+* ``CAPACITY`` bounds the address space: a burst with any byte at or above ``CAPACITY`` x 2^20 gets DECERR.
+* ``POSTPONE_MAX`` values above 8 act as 8. ``MR4_INTERVAL`` and ``SR_IDLE`` count in units of 16 cycles.
+* ``MR4_TABLE`` entry *c* at bits [4c+3:4c] applies while the worst MR4 rate code read is *c*: [1:0] SCALE of
+  the refresh interval (0: x0.25, 1: x0.5, 2: x1, 3: x2), [2] DERATE, [3] OVERTEMP (raises the OVERTEMP
+  interrupt). The reset table refreshes at x2 for codes 0 to 2, x1 for code 3, x0.5 for code 4, x0.25 for
+  codes 5 to 7, with derating for codes 6 and 7 and over-temperature for code 7.
+* ``REF_STATUS``: refresh debt as a signed 4-bit value per rank, ch0 rank 0 at [3:0], ch0 rank 1 at [7:4],
+  ch1 rank 0 at [11:8], ch1 rank 1 at [15:12]; [17:16] derating active per channel; [21:18] power-down and
+  [25:22] self-refresh, in the order ch0 rank 0, ch0 rank 1, ch1 rank 0, ch1 rank 1.
+* ``SEQ_CTRL.START`` queues a software start at ``SEQ_START``. ``SEQ_CTRL.FC_REQ`` queues a frequency change to
+  ``FC_SP``, as the request port does.
+* ``UC_ADDR`` increments by one after every ``UC_DATA`` access. ``UC_DATA`` writes and reads are accepted only
+  while ``CFG_HOLD`` is set and the sequencer is idle.
+
+Write rules:
+
+============================================================= ===========================================
+Write                                                         Accepted when
+============================================================= ===========================================
+the timing bank of the active set point                       ``TRAFFIC_EN`` = 0
+a timing bank of an inactive set point                        ``CFG_HOLD`` = 1 and the sequencer is idle
+``UC_DATA``                                                   ``CFG_HOLD`` = 1 and the sequencer is idle
+any other rw register                                         always
+============================================================= ===========================================
+
+Timing banks
+~~~~~~~~~~~~
+
+The three timing banks share one layout. Every value is in controller cycles of the bank's own set point. A
+value *V* between command A in cycle *t* and command B means that B may be issued in cycle *t* + *V* or later.
+The active bank is selected by the active set point, which only a swap-marked script command changes. All
+three banks reset to the values of set point 0 of the test plan's timing profile.
+
+=========== ====== ===== ====================================================================================
+Word        Bits   Field Constraint
+=========== ====== ===== ====================================================================================
++0x00       7:0    rcd   ACT to RD, WR or MWR of the same bank
++0x00       15:8   rp_pb PRE to ACT or REFpb of the same bank
++0x00       23:16  rp_ab PREab to any command of the rank
++0x00       31:24  ras   ACT to PRE of the same bank
++0x04       7:0    rc    ACT to ACT of the same bank
++0x04       15:8   rrd   ACT to ACT of another bank of the same rank
++0x04       23:16  faw   at most four ACT of one rank within any ``faw`` cycles
++0x04       31:24  rtp   RD to PRE of the same bank
++0x08       7:0    wtp   WR or MWR to PRE of the same bank
++0x08       15:8   wtr   WR or MWR to RD of the same rank
++0x08       23:16  rtw   RD to WR or MWR on the channel
++0x08       31:24  ccd   CAS to CAS of the same kind and rank
++0x0c       7:0    ccdmw WR or MWR to MWR of the same bank
++0x0c       15:8   rtrs  CAS to CAS of the other rank
++0x0c       23:16  pbr2pbr REFpb to REFpb of the same rank
++0x0c       31:24  pbr2act REFpb to ACT of another bank of the same rank
++0x10       7:0    xp    PDX to any command of the rank
++0x10       15:8   cke   PDE to PDX and SRE to SRX of the rank
++0x10       23:16  mrr   MRR to any command of the rank
++0x10       31:24  mrw   MRW or MPC to any command of the rank
++0x14       9:0    rfc_ab REFab to any command of the rank
++0x14       25:16  rfc_pb REFpb to ACT or REFpb of the same bank
++0x18       9:0    xsr   SRX to any command of the rank
++0x18       25:16  zqcal MPC ZQ start to MPC ZQ latch of the rank
++0x1c       7:0    zqlat MPC ZQ latch to any command of the rank
++0x1c       15:8   rddata_en RD or MRR to ``phy_rddata_en``
++0x1c       23:16  wrlat WR or MWR to ``phy_wrdata_en``
++0x1c       31:24  rdlat ``phy_rddata_en`` to ``phy_rddata_valid`` (the PHY's read latency)
++0x20       15:0   refi  all-bank refresh interval
++0x20       31:16  refi_pb per-bank refresh interval
++0x24       3:0    d_rcd derate adder of rcd
++0x24       7:4    d_ras derate adder of ras
++0x24       11:8   d_rp  derate adder of rp_pb and rp_ab
++0x24       15:12  d_rc  derate adder of rc
++0x24       19:16  d_rrd derate adder of rrd
+=========== ====== ===== ====================================================================================
+
+Words +0x28 to +0x3c of each bank are unmapped. While derating is active on a channel its timing checker adds
+the derate adders. The bank rules also hold: an ACT needs its bank precharged, a CAS needs its row open, a
+REFab or SRE needs every bank of the rank precharged, a REFpb needs its bank precharged, a rank in
+power-down takes only PDX and a rank in self-refresh only SRX. The controller keeps every one of these rules
+for every command it issues, whether it comes from traffic, refresh or a script.
+
+Sequencer
+---------
+
+The sequencer runs scripts from a 1,024-word microcode RAM that software loads through ``UC_ADDR`` and
+``UC_DATA`` while ``CFG_HOLD`` is set.
+
+Events
+~~~~~~
+
+================================== =================================== =============================
+Event                              Source                              Entry
+================================== =================================== =============================
+software start                     ``SEQ_CTRL.START``                  ``SEQ_START``
+frequency change to set point *n*  request port or ``SEQ_CTRL.FC_REQ`` switch entry of *n*
+PHY update                         rising ``phy_phyupd_req``           PHY-update entry
+================================== =================================== =============================
+
+Events are queued and run one at a time, and none is dispatched while ``CFG_HOLD`` is set. A PHY-update
+request that arrives during a script is served after it. A frequency change to the active set point
+completes at once without a script.
+
+Instructions
+~~~~~~~~~~~~
+
+Bits [31:28] hold the opcode.
+
+======= ====== =====================================================================================
+Opcode  Name   Fields and action
+======= ====== =====================================================================================
+0       END    [0] ABORT. Ends the script. For a frequency change, ``fc_rsp_valid`` pulses with
+               ``fc_rsp_abort`` = ABORT and FC_DONE or FC_ABORT is raised.
+1       CMD    [27:24] command code, [23:22] channel mask, [21:20] rank mask, [19:18] swap mark
+               (0 none, 1 target, 2 origin), [17:15] bank, [14:9] MA, [7:0] OP. Issues the command
+               on every masked channel, each through that channel's timing checker, and waits until
+               it has issued on all of them. A swap mark makes the named set point active at the
+               edge at which the command appears on the PHY output of the last channel.
+2       WAIT   [23:0] cycles.
+3       POLL   [27:26] source (0 MRR result of ch0, 1 MRR result of ch1, 2 PHY status, 3 flags),
+               [25:18] mask, [17:10] value, [9:0] handler. Waits until (source & mask) = value, at
+               most ``TIMEOUT`` cycles, and otherwise jumps to the handler.
+4       PHY    [27:26] handshake (0 frequency change, 1 controller update, 2 PHY-update acknowledge),
+               [25:24] set point (0 target, 1 origin), [9:0] handler. Runs the whole handshake. Each
+               wait is limited to ``TIMEOUT`` cycles; on timeout the request is withdrawn and the
+               script jumps to the handler.
+5       WREG   [27:24] register (0 DRAM reset, value bit 0 drives ``dram_reset_n``; 1 PHY set point,
+               drives ``phy_init_freq``; 2 TIMEOUT; 3 SCRATCH0; 4 SCRATCH1), [23:0] value.
+6       BR     [27:24] condition, [23] negate, [9:0] target.
+7       CALL   [9:0] target. The return stack is four deep.
+8       RET
+9       QUIESCE Takes both command buses (below).
+10      RELEASE Gives both command buses back.
+11      DJNZ   [27:24] scratch register, [9:0] target. Decrements the register and jumps when the
+               result is not zero.
+12-15          illegal
+======= ====== =====================================================================================
+
+The PHY status of POLL is {``phy_phyupd_req``, ``phy_ctrlupd_ack``, ``phy_init_complete``} at bits 2 to 0.
+The flags of POLL are the branch conditions below at bits 1 to 7 (bit *n* is condition *n*).
+
+========= ==== ==============================================================
+Condition Code Meaning
+========= ==== ==============================================================
+ALWAYS    0    always
+DEBT      1    a rank of either channel has refresh debt above zero
+SELF_REF  2    a rank is in self-refresh
+POLL_MATCH 3   the last POLL matched
+TARGET_SP0 4   the event's target set point is 0
+TARGET_SP1 5   the event's target set point is 1
+TARGET_SP2 6   the event's target set point is 2
+DERATE    7    derating is active on a channel
+========= ==== ==============================================================
+
+Quiesce and bus ownership
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From the dispatch of a frequency-change or PHY-update event the schedulers start no refresh, self-refresh
+entry or self-refresh exit of their own. QUIESCE waits until no tRFC or tXSR is running on either channel and
+then asks both schedulers to stop. Each stops starting traffic at once, lets issued data transfers and MRRs
+finish, wakes its ranks from power-down, and grants within 64 cycles. The sequencer owns both command buses
+from the second grant until RELEASE, and the AXI ports keep filling the queues meanwhile. A refresh issued by
+a script counts as payment of refresh debt.
+
+A frequency switch blacks out traffic for at most the script's own cycles plus 64 cycles, counted from the
+QUIESCE request to the first traffic command after RELEASE.
+
+Faults
+~~~~~~
+
+An illegal opcode, a stack overflow or underflow, or running past word 1023 stops the sequencer
+(``SEQ_HALTED``) and raises SEQ_FAULT. It releases the buses only if no swap mark has issued and no PHY
+handshake is open in the script. Otherwise it keeps them, because the active bank may not match the DRAM and
+the PHY, until a software start of a recovery script or reset.
+
+Refresh and power
+-----------------
+
+Each rank has a refresh interval timer (``refi`` in all-bank mode, ``refi_pb`` in per-bank mode) scaled by
+the MR4 table. Each expiry adds one unit of debt. A REFpb pays one unit. A REFab pays one unit in all-bank
+mode and eight in per-bank mode. Refresh is postponed while the rank is busy until the debt reaches
+``POSTPONE_MAX``, when it becomes forced, and is pulled in when the rank is idle down to ``-PULLIN_MAX``. In
+per-bank mode each bank is refreshed once per round of eight. If debt passes ``POSTPONE_MAX``, REF_OVERDUE is
+raised.
+
+Each rank is polled with MRR of MR4 every ``MR4_INTERVAL`` x 16 cycles when the interval is not zero. In byte
+mode both dies answer and the code with the faster refresh counts. A rank with no request for ``PD_IDLE``
+cycles enters power-down and wakes when it is needed. After ``SR_IDLE`` x 16 idle cycles, or while its
+``SR_REQ`` bit is set, a rank pays its debt to zero, is precharged and enters self-refresh. Its timer stops.
+On exit it restarts from a full interval with a debt of one full refresh (one unit in all-bank mode, eight in
+per-bank mode), and MR4 is polled first when polling is on.
+
+Errors and interrupts
+---------------------
+
+=================================================================== ================================================
+Case                                                                Outcome
+=================================================================== ================================================
+AXI address beyond capacity                                         DECERR, no DRAM access, order kept
+AXI FIXED burst                                                     SLVERR, no DRAM access, order kept
+APB access to an unmapped or read-only register                     PSLVERR, no effect
+APB write to the active timing bank while traffic is enabled        PSLVERR, no effect
+microcode access or inactive-bank write without hold or while       PSLVERR, no effect
+the sequencer runs
+POLL or PHY handshake timeout                                       request withdrawn, jump to the handler
+illegal instruction, stack fault, end of RAM                        sequencer halts, SEQ_FAULT
+MR4 code whose table entry has OVERTEMP                             OVERTEMP, that entry's refresh rate
+refresh debt past its limit                                         REF_OVERDUE, refresh forced
+frequency change completed or aborted                               FC_DONE or FC_ABORT, ``fc_rsp_valid``
+=================================================================== ================================================
+
+``IRQ_STATUS`` bits are set by their events and cleared by writing one. ``irq`` is high while any status bit
+with its enable bit set is high.

@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# applies each row of mutants.tsv to a copy of the tree and runs the row's test against it
+set -u
+build=${BUILD:-build}
+jobs=${JOBS:-4}
+sim=${SIM_CMD:?SIM_CMD is not set}
+table=dv/mutants/mutants.tsv
+root=$(pwd)
+out="$root/$build/mutants"
+mkdir -p "$out"
+[ -f "$table" ] || { echo "missing $table"; exit 1; }
+
+run_row() {
+  local id=$1 file=$2 line=$3 test=$4
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$dir/"
+  python3 "$root/dv/mutants/apply_mutant.py" "$root/dv/mutants/mutants.tsv" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
+  local name seed flist top args row
+  row=$(grep -h "^$test " "$root/dv/tests/list.txt" 2>/dev/null | head -n 1)
+  if [ -n "$row" ]; then
+    read -r name seed args <<< "$row"
+    flist=dv/tb/tb.f
+    top=tb_top
+  else
+    row=$(grep -h "^$test " "$root/dv/unit/list.txt" 2>/dev/null | head -n 1)
+    read -r name flist top seed args <<< "$row"
+  fi
+  [ -n "${name:-}" ] || { echo "NOTEST $id $test"; return; }
+  (cd "$dir" && timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$name" $args > run.log 2>&1)
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "TIMEOUT $id"
+  elif grep -qiE "syntax|elaborat|compile error|build failed" "$dir/run.log" && ! grep -q "TEST $name" "$dir/run.log"; then
+    echo "BUILDERR $id"
+  elif [ $rc -ne 0 ] || ! grep -q "TEST $name PASSED" "$dir/run.log"; then
+    echo "KILLED $id"
+  else
+    echo "SURVIVED $id"
+  fi
+}
+export -f run_row
+export sim out root
+
+tail -n +2 "$table" | awk -F'\t' '{ print $1, $2, $3, $7 }' \
+  | xargs -P "$jobs" -L 1 bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
+cat "$out/results.txt"
+waived=$(grep -c . dv/mutants/waived.txt 2>/dev/null || echo 0)
+killed=$(grep -c '^KILLED' "$out/results.txt")
+bad=$(grep -vc '^KILLED' "$out/results.txt")
+echo "mutants: $killed killed, $bad not killed, $waived waived"
+unwaived=$(grep -v '^KILLED' "$out/results.txt" | awk '{ print $2 }' | grep -vxF -f <(awk '{ print $1 }' dv/mutants/waived.txt 2>/dev/null) | wc -l)
+[ "$unwaived" -eq 0 ]

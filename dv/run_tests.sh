@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# runs dv/tests/list.txt (top level) and dv/unit/list.txt (unit benches) in parallel
+set -u
+build=${BUILD:-build}
+jobs=${JOBS:-4}
+sim=${SIM_CMD:?SIM_CMD is not set}
+out="$build/test"
+mkdir -p "$out"
+rows="$out/rows.txt"
+: > "$rows"
+
+# top-level rows: name seed [plusargs]
+if [ -f dv/tests/list.txt ]; then
+  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
+    echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
+  done
+fi
+# unit rows: name filelist top seed [plusargs]
+if [ -f dv/unit/list.txt ]; then
+  grep -v '^\s*#' dv/unit/list.txt | grep -v '^\s*$' | while read -r name flist top seed args; do
+    echo "$name $seed $flist $top ${args:-}" >> "$rows"
+  done
+fi
+if [ ! -s "$rows" ]; then
+  echo "no tests listed"
+  exit 1
+fi
+
+run_one() {
+  local name=$1 seed=$2 flist=$3 top=$4
+  shift 4
+  local log="$out/${name}_${seed}.log"
+  timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$name" "$@" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$log"; then
+    echo "PASS $name $seed"
+  else
+    echo "FAIL $name $seed rc=$rc"
+  fi
+}
+export -f run_one
+export sim out
+
+results="$out/results.txt"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$rows" | sort > "$results"
+
+known=dv/tests/known_issues.txt
+passed=0
+failed=0
+known_failed=0
+while read -r verdict name seed _; do
+  listed=0
+  if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+    listed=1
+  fi
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ $listed -eq 1 ] && echo "passes but is listed as a known issue: $name $seed"
+  elif [ $listed -eq 1 ]; then
+    known_failed=$((known_failed + 1))
+    echo "known issue: $name $seed (log $out/${name}_${seed}.log)"
+  else
+    failed=$((failed + 1))
+    echo "FAILED: $name $seed (log $out/${name}_${seed}.log)"
+  fi
+done < "$results"
+
+echo "known issues that failed as listed: $known_failed"
+echo "test: $passed passed, $failed failed"
+[ $failed -eq 0 ]
