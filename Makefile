@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/fly_top.f
 LINT_F := $(RTL_F) rtl/fly_chk.f
 
-.PHONY: all ci tools lint test elab model mutants clean
+.PHONY: all ci tools lint test elab model mutants synth clean
 
 all: ci
 
@@ -30,6 +30,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) --top fly_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	@cat $(BUILD)/elab/elab.log
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) $(SYNTH_LIBS) --top fly_top --sdc syn/fly_top.sdc --stat $(BUILD)/synth/cells.txt \
+	  -o $(BUILD)/synth/fly_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
+	@tail -n 40 $(BUILD)/synth/synth.log
 
 model:
 	$(MAKE) -C model
