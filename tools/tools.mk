@@ -5,3 +5,9 @@ SIM_CMD ?= poppy sim --cache $(BUILD)/simcache
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 TOOLS_NEEDED := poppy gatesyn
+
+# synthesis at the slow corner, rvt cells
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := $(foreach kind,SIMPLE INVBUF AO OA SEQ,--lib $(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib*))
+SYNTH_LIBS += --lib $(ASAP7_LIB)/fakeram7_256x32.lib
+SYNTH_CMD ?= gatesyn -D FLY_MACROS --threads 4 --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
