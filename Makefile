@@ -4,7 +4,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 RTL_F := rtl/fly_top.f
-LINT_F := $(RTL_F) rtl/fly_chk.f
+LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
 .PHONY: all ci tools lint test elab model mutants synth clean
 
@@ -19,8 +19,8 @@ tools:
 
 lint:
 	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt -f $(RTL_F)
-	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt -f $(LINT_F)
-	slang --top fly_top -f $(LINT_F)
+	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt $(LINT_F)
+	slang --top fly_top $(LINT_F)
 
 test:
 	@mkdir -p $(BUILD)/test
