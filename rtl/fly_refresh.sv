@@ -1,13 +1,220 @@
 module fly_refresh
   import fly_pkg::*;
 #(
-  parameter int CH = 0
+    // the channel index keeps the instance list uniform with the scheduler and queue
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int CH = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  fly_cfg_if.unit       cfg,
-  fly_ref_if.refresh    refr,
-  fly_mrr_if.sink       mrr,
-  fly_status_if.refresh status
+    input logic                 clk,
+    input logic                 rst_n,
+          fly_cfg_if.unit       cfg,
+          fly_ref_if.refresh    refr,
+          fly_mrr_if.sink       mrr,
+          fly_status_if.refresh status
 );
+
+  localparam int DEBT_W = 6;
+  localparam int DEBT_MAX = 15;
+  localparam int LIMIT_W = 4;
+  localparam int IDLE_W = 20;
+  localparam int STATUS_DEBT_W = 4;
+  localparam int REFI_W = 16;
+  localparam int SCALE_W = 2;
+  localparam int CODE_W = 3;
+  localparam int DIE1_LSB = 8;
+  localparam int UNIT_SHIFT = 4;
+  localparam logic [LIMIT_W-1:0] POSTPONE_CAP = LIMIT_W'(8);
+  localparam logic signed [DEBT_W-1:0] STATUS_DEBT_TOP = DEBT_W'(7);
+  localparam logic signed [DEBT_W-1:0] STATUS_DEBT_BOTTOM = -DEBT_W'(8);
+
+  logic                                    started_q;
+  logic        [NUM_RANKS-1:0]             rank_enable;
+  logic        [  LIMIT_W-1:0]             postpone_limit;
+  logic        [   REFI_W-1:0]             refresh_interval;
+  logic        [   IDLE_W-1:0]             poll_interval;
+  logic        [   IDLE_W-1:0]             sr_idle;
+
+  logic                                    mr4_valid;
+  logic        [   RANK_W-1:0]             mr4_rank;
+  logic        [  SCALE_W-1:0]             mr4_scale;
+  logic                                    mr4_derate;
+  logic                                    mr4_overtemp;
+
+  logic        [NUM_RANKS-1:0]             cand_valid;
+  cmd_e        [NUM_RANKS-1:0]             cand_cmd;
+  logic        [NUM_RANKS-1:0][BANK_W-1:0] cand_bank;
+  logic        [NUM_RANKS-1:0]             cand_forced;
+  logic signed [   DEBT_W-1:0]             rank_debt        [NUM_RANKS];
+  logic        [NUM_RANKS-1:0]             rank_pd;
+  logic        [NUM_RANKS-1:0]             rank_sr;
+  logic        [NUM_RANKS-1:0]             rank_derate;
+  logic        [NUM_RANKS-1:0]             poll_wait_q;
+  logic        [NUM_RANKS-1:0]             poll_hold;
+  logic        [NUM_RANKS-1:0]             rank_overdue;
+  logic                                    overtemp_q;
+
+  // Refresh, polling and power management start with the first traffic enable after
+  // reset, so the initialization script owns an untrained device. Clearing the bit later
+  // to reprogram the active timing bank does not stop refresh.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else if (cfg.cfg.traffic_en) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // settings
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_enable[r] = started_q && ((r == 0) || cfg.cfg.two_ranks);
+    end
+  end
+
+  assign postpone_limit   = (cfg.cfg.postpone_max > POSTPONE_CAP) ? POSTPONE_CAP : cfg.cfg.postpone_max;
+  assign refresh_interval = cfg.cfg.ref_per_bank ? cfg.tim.refi_pb : cfg.tim.refi;
+  assign poll_interval = IDLE_W'(cfg.cfg.mr4_interval) << UNIT_SHIFT;
+  assign sr_idle = IDLE_W'(cfg.cfg.sr_idle) << UNIT_SHIFT;
+
+  // mr4 results
+  fly_refresh_mr4 u_mr4 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .byte_mode      (cfg.cfg.byte_mode),
+      .table_entry    (cfg.cfg.mr4_table),
+      .mrr_valid      (mrr.valid),
+      .mrr_dst        (mrr.dst),
+      .mrr_rank       (mrr.rank),
+      .code_low       (mrr.data[CODE_W-1:0]),
+      .code_high      (mrr.data[DIE1_LSB+:CODE_W]),
+      .update_valid   (mr4_valid),
+      .update_rank    (mr4_rank),
+      .update_scale   (mr4_scale),
+      .update_derate  (mr4_derate),
+      .update_overtemp(mr4_overtemp)
+  );
+
+  // ranks
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    logic hit;
+    logic poll_ack;
+    logic poll_asked;
+
+    assign hit = refr.cmd_valid && refr.cmd.cs[r];
+    assign poll_ack = refr.req_ack && refr.req_valid && (refr.req_cmd == CMD_MRR)
+                      && (refr.req_rank == RANK_W'(r));
+    assign poll_asked = refr.req_valid && (refr.req_cmd == CMD_MRR)
+                        && (refr.req_rank == RANK_W'(r));
+
+    // The device may report a hotter code than the last one, and the scheduler
+    // cannot know it until the data is back. Derating is held on from the poll request
+    // until the result has been taken, so no command pair in that window is too close.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        poll_wait_q[r] <= 1'b0;
+      end else if (!rank_enable[r] || (mr4_valid && (mr4_rank == RANK_W'(r)))) begin
+        poll_wait_q[r] <= 1'b0;
+      end else if (poll_ack) begin
+        poll_wait_q[r] <= 1'b1;
+      end
+    end
+
+    assign poll_hold[r] = poll_asked || poll_wait_q[r];
+
+    fly_refresh_rank #(
+        .DEBT_W  (DEBT_W),
+        .DEBT_MAX(DEBT_MAX),
+        .IDLE_W  (IDLE_W)
+    ) u_rank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .enable          (rank_enable[r]),
+        .per_bank        (cfg.cfg.ref_per_bank),
+        .postpone_limit  (postpone_limit),
+        .pullin_limit    (cfg.cfg.pullin_max),
+        .refresh_interval(refresh_interval),
+        .poll_interval   (poll_interval),
+        .pd_idle         (cfg.cfg.pd_idle),
+        .sr_idle         (sr_idle),
+        .sr_req          (cfg.cfg.sr_req[r]),
+        .seen_refab      (hit && (refr.cmd.cmd == CMD_REFAB)),
+        .seen_refpb      (hit && (refr.cmd.cmd == CMD_REFPB)),
+        .seen_bank       (refr.cmd.bank),
+        .seen_pde        (hit && (refr.cmd.cmd == CMD_PDE)),
+        .seen_pdx        (hit && (refr.cmd.cmd == CMD_PDX)),
+        .seen_sre        (hit && (refr.cmd.cmd == CMD_SRE)),
+        .seen_srx        (hit && (refr.cmd.cmd == CMD_SRX)),
+        .mr4_valid       (mr4_valid && (mr4_rank == RANK_W'(r))),
+        .mr4_scale       (mr4_scale),
+        .mr4_derate      (mr4_derate),
+        .poll_ack        (poll_ack),
+        .rank_pending    (refr.rank_pending[r]),
+        .bank_pending    (refr.bank_pending[r]),
+        .bank_hp         (refr.bank_hp[r]),
+        .cand_valid      (cand_valid[r]),
+        .cand_cmd        (cand_cmd[r]),
+        .cand_bank       (cand_bank[r]),
+        .cand_forced     (cand_forced[r]),
+        .debt            (rank_debt[r]),
+        .in_pd           (rank_pd[r]),
+        .in_sr           (rank_sr[r]),
+        .derate          (rank_derate[r]),
+        .ev_overdue      (rank_overdue[r])
+    );
+  end
+
+  // request to the scheduler
+  fly_refresh_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cand_valid (cand_valid),
+      .cand_cmd   (cand_cmd),
+      .cand_bank  (cand_bank),
+      .cand_forced(cand_forced),
+      .in_pd      (rank_pd),
+      .in_sr      (rank_sr),
+      .req_ack    (refr.req_ack),
+      .req_valid  (refr.req_valid),
+      .req_cmd    (refr.req_cmd),
+      .req_rank   (refr.req_rank),
+      .req_bank   (refr.req_bank),
+      .req_forced (refr.req_forced)
+  );
+
+  // the broadcast carries every command field, the ranks need only code, ranks and bank
+  logic unused_cmd_fields;
+  assign unused_cmd_fields = ^{refr.cmd.row, refr.cmd.col, refr.cmd.ma, refr.cmd.op};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overtemp_q <= 1'b0;
+    end else begin
+      overtemp_q <= mr4_overtemp;
+    end
+  end
+
+  // debt shows as a signed 4-bit value, saturated at both ends
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rank_debt[r] > STATUS_DEBT_TOP) begin
+        status.debt[r] = STATUS_DEBT_TOP[STATUS_DEBT_W-1:0];
+      end else if (rank_debt[r] < STATUS_DEBT_BOTTOM) begin
+        status.debt[r] = STATUS_DEBT_BOTTOM[STATUS_DEBT_W-1:0];
+      end else begin
+        status.debt[r] = rank_debt[r][STATUS_DEBT_W-1:0];
+      end
+    end
+  end
+
+  // power state, derating and status
+  assign refr.rank_pd       = rank_pd & rank_enable;
+  assign refr.rank_sr       = rank_sr & rank_enable;
+  assign refr.derate        = |((rank_derate | poll_hold) & rank_enable);
+  assign status.derate      = |(rank_derate & rank_enable);
+  assign status.pd          = rank_pd & rank_enable;
+  assign status.sr          = rank_sr & rank_enable;
+  assign status.ev_overtemp = overtemp_q;
+  assign status.ev_overdue  = |rank_overdue;
+
 endmodule

@@ -1,0 +1,586 @@
+module tb_refresh;
+  import fly_pkg::*;
+
+  localparam int REFI = 64;
+  localparam int REFI_PB = 16;
+
+  logic clk;
+  logic rst_n;
+
+  fly_cfg_if cfg_if ();
+  fly_ref_if ref_if ();
+  fly_mrr_if mrr_if ();
+  fly_status_if status_if ();
+
+  fly_refresh #(
+      .CH(0)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg_if),
+      .refr  (ref_if),
+      .mrr   (mrr_if),
+      .status(status_if)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int                    errors;
+
+  // scheduler stand-in
+  int                    ack_delay;
+  int                    wait_count;
+  logic                  hold_ack;
+  logic                  broadcast_late;
+  logic                  late_valid;
+  phy_cmd_t              late_cmd;
+  logic     [       2:0] mr4_code_low;
+  logic     [       2:0] mr4_code_high;
+  int                    mrr_countdown;
+  logic     [RANK_W-1:0] mrr_rank_q;
+
+  int                    refab_count    [NUM_RANKS];
+  int                    refpb_count    [NUM_RANKS] [NUM_BANKS];
+  int                    mrr_count      [NUM_RANKS];
+  int                    pde_count      [NUM_RANKS];
+  int                    pdx_count      [NUM_RANKS];
+  int                    sre_count      [NUM_RANKS];
+  int                    srx_count      [NUM_RANKS];
+  int                    overdue_count;
+  int                    overtemp_count;
+  cmd_e                  last_cmd       [NUM_RANKS];
+
+  function automatic phy_cmd_t make_cmd(cmd_e cmd, int rank, int bank);
+    phy_cmd_t c;
+    c      = '0;
+    c.cmd  = cmd;
+    c.cs   = NUM_RANKS'(1) << rank;
+    c.bank = BANK_W'(bank);
+    c.ma   = MA_W'(4);
+    return c;
+  endfunction
+
+  task automatic count_cmd(phy_cmd_t c);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (c.cs[r]) begin
+        last_cmd[r] = c.cmd;
+        case (c.cmd)
+          CMD_REFAB: refab_count[r]++;
+          CMD_REFPB: refpb_count[r][c.bank]++;
+          CMD_MRR:   mrr_count[r]++;
+          CMD_PDE:   pde_count[r]++;
+          CMD_PDX:   pdx_count[r]++;
+          CMD_SRE:   sre_count[r]++;
+          CMD_SRX:   srx_count[r]++;
+          default:   ;
+        endcase
+      end
+    end
+  endtask
+
+  // script commands injected by the test
+  logic     script_valid;
+  phy_cmd_t script_cmd;
+
+  always_comb begin
+    ref_if.req_ack = 1'b0;
+    if (ref_if.req_valid && !hold_ack && !script_valid) begin
+      ref_if.req_ack = ref_if.req_forced ? 1'b1 : (wait_count >= ack_delay);
+    end
+  end
+
+  always_comb begin
+    ref_if.cmd_valid = 1'b0;
+    ref_if.cmd       = '0;
+    if (script_valid) begin
+      ref_if.cmd_valid = 1'b1;
+      ref_if.cmd       = script_cmd;
+    end else if (broadcast_late) begin
+      ref_if.cmd_valid = late_valid;
+      ref_if.cmd       = late_cmd;
+    end else if (ref_if.req_ack) begin
+      ref_if.cmd_valid = 1'b1;
+      ref_if.cmd       = make_cmd(ref_if.req_cmd, ref_if.req_rank, ref_if.req_bank);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_count    <= 0;
+      late_valid    <= 1'b0;
+      late_cmd      <= '0;
+      mrr_countdown <= 0;
+      mrr_rank_q    <= '0;
+    end else begin
+      wait_count <= (ref_if.req_valid && !ref_if.req_ack) ? wait_count + 1 : 0;
+      late_valid <= ref_if.req_ack;
+      late_cmd   <= make_cmd(ref_if.req_cmd, ref_if.req_rank, ref_if.req_bank);
+      if (ref_if.req_ack && (ref_if.req_cmd == CMD_MRR)) begin
+        mrr_countdown <= 6;
+        mrr_rank_q    <= ref_if.req_rank;
+      end else if (mrr_countdown > 0) begin
+        mrr_countdown <= mrr_countdown - 1;
+      end
+    end
+  end
+
+  // command and event counts, cleared by the tests
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ref_if.cmd_valid) begin
+        count_cmd(ref_if.cmd);
+      end
+      if (status_if.ev_overdue) begin
+        overdue_count++;
+      end
+      if (status_if.ev_overtemp) begin
+        overtemp_count++;
+      end
+    end
+  end
+
+  always_comb begin
+    mrr_if.valid = (mrr_countdown == 1);
+    mrr_if.dst   = MRR_TO_REFRESH;
+    mrr_if.rank  = mrr_rank_q;
+    mrr_if.data  = {5'b0, mr4_code_high, 5'b0, mr4_code_low};
+  end
+
+  // traffic stand-in
+  logic [NUM_RANKS-1:0]                busy;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] banks_busy;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] banks_hp;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      ref_if.rank_pending[r] = busy[r] || (|banks_busy[r]) || (|banks_hp[r]);
+    end
+    ref_if.bank_pending = banks_busy | banks_hp;
+    ref_if.bank_hp      = banks_hp;
+  end
+
+  // Per-bank requests never hit a bank with a queued high-priority read unless forced.
+  // A request reflects the queue of the cycle before, so a read that arrives in the
+  // acknowledge cycle itself is the scheduler's to hold off.
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] banks_hp_q;
+
+  always @(posedge clk) begin
+    banks_hp_q <= banks_hp;
+    if (rst_n && ref_if.req_ack && (ref_if.req_cmd == CMD_REFPB) && !ref_if.req_forced
+        && banks_hp_q[ref_if.req_rank][ref_if.req_bank]) begin
+      $error("unforced REFpb to bank %0d with a high-priority read", ref_if.req_bank);
+      errors++;
+    end
+  end
+
+  // stimulus changes just after the edge, away from the sampling point
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic clear_counts();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      refab_count[r] = 0;
+      mrr_count[r]   = 0;
+      pde_count[r]   = 0;
+      pdx_count[r]   = 0;
+      sre_count[r]   = 0;
+      srx_count[r]   = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        refpb_count[r][b] = 0;
+      end
+    end
+    overdue_count  = 0;
+    overtemp_count = 0;
+  endtask
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      $error("%s", what);
+      errors++;
+    end else begin
+      $display("ok: %s", what);
+    end
+  endtask
+
+  task automatic check_range(int value, int low, int high, string what);
+    check((value >= low) && (value <= high), $sformatf(
+          "%s = %0d, expected %0d..%0d", what, value, low, high));
+  endtask
+
+  // register view: signed, saturated at -8 and +7
+  function automatic int debt_of(int rank);
+    return int'($signed(status_if.debt[rank]));
+  endfunction
+
+  // exact debt, for values past the register range
+  function automatic int debt_exact(int rank);
+    return int'(dut.rank_debt[rank]);
+  endfunction
+
+  task automatic reset_dut();
+    rst_n                   = 1'b0;
+    hold_ack                = 1'b0;
+    script_valid            = 1'b0;
+    script_cmd              = '0;
+    busy                    = '0;
+    banks_busy              = '0;
+    banks_hp                = '0;
+    mr4_code_low            = 3'd3;
+    mr4_code_high           = 3'd3;
+    cfg_if.cfg              = '0;
+    cfg_if.cfg.postpone_max = 4'd8;
+    cfg_if.cfg.pullin_max   = 4'd2;
+    cfg_if.cfg.mr4_table    = 32'hc401_2333;
+    cfg_if.tim              = '0;
+    cfg_if.tim.refi         = 16'(REFI);
+    cfg_if.tim.refi_pb      = 16'(REFI_PB);
+    cfg_if.active_sp        = '0;
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(1);
+    clear_counts();
+  endtask
+
+  task automatic start_traffic();
+    cfg_if.cfg.traffic_en = 1'b1;
+  endtask
+
+  task automatic inject(cmd_e cmd, int rank, int bank);
+    @(negedge clk);
+    script_valid = 1'b1;
+    script_cmd   = make_cmd(cmd, rank, bank);
+    @(negedge clk);
+    script_valid = 1'b0;
+  endtask
+
+  // all-bank refresh on an idle rank: credit first, then one per interval
+  task automatic test_idle_all_bank();
+    $display("-- idle all-bank");
+    reset_dut();
+    start_traffic();
+    cycles(REFI * 10 + 2);
+    check_range(refab_count[0], 10 + 2 - 1, 10 + 2 + 1, "REFab on an idle rank in 10 intervals");
+    check_range(debt_of(0), -2, -1, "credit shows as negative debt");
+    check(refab_count[1] == 0, "no refresh for the absent rank");
+  endtask
+
+  // busy rank postpones to the limit, then refresh is forced
+  task automatic test_postpone();
+    $display("-- postpone");
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd4;
+    start_traffic();
+    cycles(REFI * 4 - 4);
+    check(refab_count[0] == 0, "no REFab before the postponement limit");
+    cycles(REFI * 16);
+    check_range(refab_count[0], 16 - 1, 16 + 1, "forced REFab once per interval at the limit");
+    check_range(debt_of(0), 3, 4, "debt stays at the limit");
+    check(overdue_count == 0, "no overdue while the scheduler serves forced requests");
+  endtask
+
+  // a stalled scheduler lets debt pass the limit
+  task automatic test_overdue();
+    $display("-- overdue");
+    reset_dut();
+    busy[0] = 1'b1;
+    hold_ack = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd2;
+    start_traffic();
+    cycles(REFI * 5 + 4);
+    check(overdue_count >= 2, "overdue raised for debt past the limit");
+    check_range(debt_of(0), 4, 5, "debt keeps counting");
+    hold_ack = 1'b0;
+    cycles(REFI);
+    check(debt_of(0) <= 2, "forced refreshes pay back to the limit");
+  endtask
+
+  // a script refresh counts as payment
+  task automatic test_script_refresh();
+    $display("-- script refresh");
+    reset_dut();
+    busy[0] = 1'b1;
+    start_traffic();
+    cycles(REFI * 3 + 4);
+    check(debt_of(0) == 3, "three intervals owed");
+    inject(CMD_REFAB, 0, 0);
+    inject(CMD_REFAB, 0, 0);
+    cycles(2);
+    check(debt_of(0) == 1, "two script REFab paid");
+
+    // a script puts the rank into self-refresh under a held forced request
+    cfg_if.cfg.postpone_max = 4'd2;
+    hold_ack = 1'b1;
+    cycles(REFI + 4);
+    check(ref_if.req_valid && ref_if.req_forced && ref_if.req_cmd == CMD_REFAB,
+          "forced REFab held at the limit");
+    inject(CMD_SRE, 0, 0);
+    cycles(3);
+    check(ref_if.rank_sr[0], "script SRE tracked");
+    check(!ref_if.req_valid || ref_if.req_cmd == CMD_SRX, "held REFab withdrawn in self-refresh");
+    inject(CMD_SRX, 0, 0);
+    hold_ack = 1'b0;
+    cycles(2);
+    check(!ref_if.rank_sr[0] && debt_exact(0) == 1, "script SRX leaves one refresh owed");
+  endtask
+
+  // per-bank mode: owed REFpb go to idle banks, each bank once a round
+  task automatic test_per_bank();
+    int total;
+    int debt_before;
+    $display("-- per-bank");
+    reset_dut();
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    banks_busy[0] = 8'b0000_1111;
+    banks_hp[0] = 8'b0001_0000;
+    start_traffic();
+    cycles(REFI_PB * 24 + 4);
+    total = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      total += refpb_count[0][b];
+    end
+    check_range(total + debt_exact(0), 24 - 1, 24 + 1, "REFpb issued and owed per interval");
+    check_range(refpb_count[0][5] + refpb_count[0][6] + refpb_count[0][7], 3, 9,
+                "idle banks refreshed first");
+    check(debt_exact(0) <= 8, "debt within the limit");
+    banks_busy[0] = '0;
+    banks_hp[0]   = '0;
+    debt_before   = debt_exact(0);
+    clear_counts();
+    cycles(REFI_PB * 16);
+    total = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      total += refpb_count[0][b];
+    end
+    check_range(total, 16 + debt_before + 2 - 1, 16 + debt_before + 2 + 1,
+                "idle rank pays its debt, takes credit and keeps the rate");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check_range(refpb_count[0][b], total / NUM_BANKS - 1, total / NUM_BANKS + 1, $sformatf(
+                  "bank %0d refreshed once a round", b));
+    end
+    check(refab_count[0] == 0, "no REFab in per-bank mode");
+  endtask
+
+  // mr4 polling, scaling, derating and overtemperature
+  task automatic test_mr4();
+    $display("-- mr4");
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd0;
+    cfg_if.cfg.mr4_interval = 16'd8;
+    mr4_code_low = 3'd5;
+    mr4_code_high = 3'd0;
+    start_traffic();
+    cycles(128 + 40);
+    check(mrr_count[0] >= 1, "MR4 polled");
+    check(!status_if.derate, "code 5 does not derate");
+    clear_counts();
+    cycles(REFI * 8);
+    check_range(refab_count[0], 32 - 2, 32 + 2, "x0.25 rate gives four REFab per base interval");
+    cfg_if.cfg.byte_mode = 1'b1;
+    mr4_code_low = 3'd3;
+    mr4_code_high = 3'd6;
+    cycles(128 + 40);
+    check(status_if.derate && ref_if.derate, "worse die in byte mode derates");
+    mr4_code_low  = 3'd7;
+    mr4_code_high = 3'd1;
+    clear_counts();
+    cycles(128 + 40);
+    check(overtemp_count >= 1, "overtemperature code raises the event");
+    mr4_code_low  = 3'd1;
+    mr4_code_high = 3'd1;
+    cycles(128 + 40);
+    check(!status_if.derate, "cool code clears derating");
+    clear_counts();
+    cycles(REFI * 8);
+    check_range(refab_count[0], 4 - 1, 4 + 1, "x2 rate gives one REFab per two base intervals");
+  endtask
+
+  // power-down on idle, woken by traffic
+  task automatic test_power_down();
+    int debt_start;
+    $display("-- power-down");
+    reset_dut();
+    cfg_if.cfg.pd_idle = 10'd20;
+    start_traffic();
+    cycles(REFI / 2);
+    check(ref_if.rank_pd[0] && status_if.pd[0], "idle rank in power-down");
+    busy[0] = 1'b1;
+    cycles(4);
+    check(!ref_if.rank_pd[0], "pending request wakes the rank");
+    check(pdx_count[0] == 1, "one PDX");
+    busy[0] = 1'b0;
+    cycles(40);
+    check(ref_if.rank_pd[0], "back in power-down");
+    clear_counts();
+    debt_start = debt_exact(0);
+    cycles(REFI * 12);
+    check_range(refab_count[0] + debt_exact(0) - debt_start, 12 - 1, 12 + 1,
+                "refresh postponed in power-down and paid when forced");
+    check(refab_count[0] >= 2, "forced refresh wakes the rank");
+    check(overdue_count == 0, "no overdue from power-down");
+    check(ref_if.rank_pd[0] && debt_of(0) >= 6, "rank returns to power-down near the limit");
+  endtask
+
+  // self-refresh: debt paid first, timer stopped, one refresh owed after exit
+  task automatic test_self_refresh();
+    $display("-- self-refresh");
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.cfg.pullin_max = 4'd0;
+    cfg_if.cfg.mr4_interval = 16'd100;
+    start_traffic();
+    cycles(REFI * 3 + 4);
+    check(debt_of(0) == 3, "debt built while busy");
+    clear_counts();
+    cfg_if.cfg.sr_req[0] = 1'b1;
+    busy[0] = 1'b0;
+    cycles(REFI);
+    check(ref_if.rank_sr[0] && status_if.sr[0], "rank in self-refresh");
+    check(refab_count[0] >= 3, "debt paid before SRE");
+    check(last_cmd[0] == CMD_SRE, "SRE after the refreshes");
+    clear_counts();
+    cycles(REFI * 4);
+    check(refab_count[0] == 0 && mrr_count[0] == 0, "nothing issued in self-refresh");
+    busy[0] = 1'b1;
+    cycles(20);
+    check(ref_if.rank_sr[0] && srx_count[0] == 0,
+          "software request holds self-refresh over traffic");
+    cfg_if.cfg.sr_req[0] = 1'b0;
+    cycles(3);
+    check(srx_count[0] == 1, "SRX when the request drops");
+    check(debt_of(0) == 1, "one refresh owed after exit");
+    cycles(12);
+    check(mrr_count[0] == 1, "MR4 polled first after exit");
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    busy[0] = 1'b0;
+    cfg_if.cfg.sr_req[0] = 1'b1;
+    cycles(REFI * 2);
+    check(ref_if.rank_sr[0], "back in self-refresh");
+    busy[0] = 1'b1;
+    cfg_if.cfg.sr_req[0] = 1'b0;
+    cycles(3);
+    check(debt_exact(0) == 8 && debt_of(0) == 7, "a full round owed after exit in per-bank mode");
+    busy[0] = 1'b0;
+    cfg_if.cfg.sr_idle = 16'd4;
+    cycles(REFI * 3);
+    check(ref_if.rank_sr[0], "idle rank enters self-refresh on its own");
+    clear_counts();
+    busy[0] = 1'b1;
+    cycles(4);
+    check(!ref_if.rank_sr[0] && srx_count[0] == 1, "traffic ends an idle self-refresh");
+  endtask
+
+  // both broadcast timings and two ranks
+  task automatic test_two_ranks();
+    $display("-- two ranks");
+    reset_dut();
+    broadcast_late = 1'b1;
+    cfg_if.cfg.two_ranks = 1'b1;
+    busy = 2'b11;
+    cfg_if.cfg.postpone_max = 4'd1;
+    ack_delay = 3;
+    start_traffic();
+    cycles(REFI * 10 + 4);
+    check_range(refab_count[0], 9, 11, "rank 0 forced REFab");
+    check_range(refab_count[1], 9, 11, "rank 1 forced REFab");
+    broadcast_late = 1'b0;
+    ack_delay = 0;
+  endtask
+
+  // random traffic, acknowledge delays and stalls: every expiry is paid or still owed
+  task automatic test_random();
+    int interval;
+    int periods;
+    int paid[NUM_RANKS];
+    int debt_start[NUM_RANKS];
+    bit per_bank;
+    $display("-- random");
+    reset_dut();
+    per_bank                = 1'($urandom);
+    broadcast_late          = 1'($urandom);
+    interval                = per_bank ? REFI_PB * 2 : REFI;
+    cfg_if.cfg.two_ranks    = 1'b1;
+    cfg_if.cfg.ref_per_bank = per_bank;
+    cfg_if.tim.refi_pb      = 16'(interval);
+    cfg_if.cfg.pullin_max   = 4'($urandom_range(0, 3));
+    start_traffic();
+    cycles(interval * 2);
+    clear_counts();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      debt_start[r] = debt_exact(r);
+    end
+    periods = 60;
+    for (int k = 0; k < periods * 2; k++) begin
+      busy = 2'($urandom);
+      banks_busy = per_bank ? {NUM_RANKS * NUM_BANKS{1'b0}} | 16'($urandom) : '0;
+      banks_hp = per_bank && ($urandom_range(0, 3) == 0) ? 16'(1 << $urandom_range(0, 15)) : '0;
+      ack_delay = $urandom_range(0, 12);
+      cfg_if.cfg.pd_idle = ($urandom_range(0, 2) == 0) ? 10'($urandom_range(4, 24)) : '0;
+      hold_ack = ($urandom_range(0, 5) == 0);
+      cycles(interval / 2);
+    end
+    hold_ack = 1'b0;
+    busy     = '1;
+    cycles(4);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      paid[r] = refab_count[r] * (per_bank ? NUM_BANKS : 1);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        paid[r] += refpb_count[r][b];
+      end
+      check_range(paid[r] + debt_exact(r) - debt_start[r], periods - 1, periods + 1, $sformatf(
+                  "rank %0d refresh paid and owed over %0d intervals", r, periods));
+    end
+    check(overdue_count == 0, "no overdue with stalls shorter than an interval");
+    broadcast_late = 1'b0;
+    ack_delay      = 0;
+  endtask
+
+  initial begin
+    string test;
+    errors = 0;
+    ack_delay = 0;
+    broadcast_late = 1'b0;
+    if (!$value$plusargs("TEST=%s", test)) begin
+      test = "refresh_all";
+    end
+    case (test)
+      "refresh_idle": test_idle_all_bank();
+      "refresh_postpone": test_postpone();
+      "refresh_overdue": test_overdue();
+      "refresh_script": test_script_refresh();
+      "refresh_per_bank": test_per_bank();
+      "refresh_mr4": test_mr4();
+      "refresh_power_down": test_power_down();
+      "refresh_self_refresh": test_self_refresh();
+      "refresh_two_ranks": test_two_ranks();
+      "refresh_random": test_random();
+      "refresh_all": begin
+        test_idle_all_bank();
+        test_postpone();
+        test_overdue();
+        test_script_refresh();
+        test_per_bank();
+        test_mr4();
+        test_power_down();
+        test_self_refresh();
+        test_two_ranks();
+        test_random();
+      end
+      default: begin
+        $error("unknown test %s", test);
+        errors++;
+      end
+    endcase
+    if (errors == 0) begin
+      $display("TEST %s PASSED", test);
+    end else begin
+      $error("TEST %s FAILED with %0d errors", test, errors);
+    end
+    $finish;
+  end
+
+endmodule

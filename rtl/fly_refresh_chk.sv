@@ -1,0 +1,162 @@
+module fly_refresh_chk
+  import fly_pkg::*;
+#(
+    parameter int DEBT_W = 6
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       two_ranks,
+    input logic                                       per_bank,
+    input logic        [          3:0]                postpone_limit,
+    input logic        [          3:0]                pullin_limit,
+    input logic                                       req_valid,
+    input cmd_e                                       req_cmd,
+    input logic        [   RANK_W-1:0]                req_rank,
+    input logic        [   BANK_W-1:0]                req_bank,
+    input logic                                       req_forced,
+    input logic                                       req_ack,
+    input logic        [NUM_RANKS-1:0]                rank_pd,
+    input logic        [NUM_RANKS-1:0]                rank_sr,
+    input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp,
+    input logic signed [   DEBT_W-1:0]                debt          [NUM_RANKS],
+    input logic                                       ev_overdue
+);
+
+  localparam logic signed [DEBT_W-1:0] DEBT_TOP = DEBT_W'(15);
+
+  logic                                       power_moved;
+  logic                                       power_moved_q;
+  logic                                       any_past_limit;
+  logic        [NUM_RANKS-1:0]                pd_q;
+  logic        [NUM_RANKS-1:0]                sr_q;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp_q;
+  logic signed [   DEBT_W-1:0]                debt_q         [NUM_RANKS];
+
+  // history
+  always_ff @(posedge clk) begin
+    pd_q          <= rank_pd;
+    sr_q          <= rank_sr;
+    bank_hp_q     <= bank_hp;
+    debt_q        <= debt;
+    power_moved_q <= power_moved;
+  end
+
+  assign power_moved = (rank_pd != pd_q) || (rank_sr != sr_q);
+
+  always_comb begin
+    any_past_limit = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (debt[r] > $signed(DEBT_W'(postpone_limit))) begin
+        any_past_limit = 1'b1;
+      end
+    end
+  end
+
+  // handshake
+  a_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_ack |-> req_valid);
+
+  a_forced_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_forced && !req_ack && !power_moved
+    |=> (req_valid && req_forced && $stable(
+      req_cmd
+  ) && $stable(
+      req_rank
+  ) && $stable(
+      req_bank
+  )) || power_moved_q);
+
+  a_gap_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_ack |=> !req_valid ##1 !req_valid);
+
+  // request contents
+  a_known_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req_cmd inside {CMD_REFAB, CMD_REFPB, CMD_MRR, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX});
+
+  a_refresh_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (per_bank ? (req_cmd != CMD_REFAB) : (req_cmd != CMD_REFPB)));
+
+  a_active_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> two_ranks || (req_rank == '0));
+
+  a_self_refresh_exit_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && rank_sr[req_rank] && sr_q[req_rank] |-> req_cmd == CMD_SRX);
+
+  a_power_down_exit_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && rank_pd[req_rank] && pd_q[req_rank] |-> req_cmd == CMD_PDX);
+
+  a_hp_bank_spared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_forced && (req_cmd == CMD_REFPB)
+    |-> !bank_hp_q[req_rank][req_bank]);
+
+  a_debt_paid_before_sre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && (req_cmd == CMD_SRE) |-> debt_q[req_rank] <= 0);
+
+  // rank state
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    a_one_power_state :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rank_pd[r] && rank_sr[r]));
+
+    a_debt_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (debt[r] <= DEBT_TOP) && (debt[r] >= -$signed(
+        DEBT_W'(pullin_limit)
+    )) || $changed(
+        pullin_limit
+    ));
+
+    c_forced_refresh :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_ack && req_forced && (req_rank == RANK_W'(r))
+      && (req_cmd inside {CMD_REFAB, CMD_REFPB}));
+
+    c_full_credit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (pullin_limit != '0) && (debt[r] == -$signed(
+        DEBT_W'(pullin_limit)
+    )));
+
+    c_self_refresh :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(rank_sr[r]));
+
+    c_power_down :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(rank_pd[r]));
+  end
+
+  a_overdue_past_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_overdue |-> any_past_limit);
+
+  c_poll :
+  cover property (@(posedge clk) disable iff (!rst_n) req_valid && req_ack && (req_cmd == CMD_MRR));
+
+endmodule
+
+bind fly_refresh fly_refresh_chk #(
+    .DEBT_W(DEBT_W)
+) u_refresh_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .two_ranks     (cfg.cfg.two_ranks),
+    .per_bank      (cfg.cfg.ref_per_bank),
+    .postpone_limit(postpone_limit),
+    .pullin_limit  (cfg.cfg.pullin_max),
+    .req_valid     (refr.req_valid),
+    .req_cmd       (refr.req_cmd),
+    .req_rank      (refr.req_rank),
+    .req_bank      (refr.req_bank),
+    .req_forced    (refr.req_forced),
+    .req_ack       (refr.req_ack),
+    .rank_pd       (rank_pd),
+    .rank_sr       (rank_sr),
+    .bank_hp       (refr.bank_hp),
+    .debt          (rank_debt),
+    .ev_overdue    (status.ev_overdue)
+);
