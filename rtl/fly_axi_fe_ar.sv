@@ -1,0 +1,240 @@
+module fly_axi_fe_ar
+  import fly_pkg::*;
+#(
+  localparam int PAGE_W = 12,
+  localparam int AR_IDX_W = $clog2(AR_DEPTH),
+  localparam int IDS = 2 ** AXI_ID_W
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // new read burst
+  input  logic                  ar_valid,
+  input  logic                  ar_hp,
+  input  logic [  AXI_ID_W-1:0] ar_id,
+  input  logic [AXI_ADDR_W-1:0] ar_addr,
+  input  logic [ AXI_LEN_W-1:0] ar_len,
+  input  logic [           2:0] ar_size,
+  input  logic [    PAGE_W-1:0] ar_wrap_mask,
+  input  logic [           1:0] ar_resp,
+  output logic                  ar_ready,
+  output logic [  AR_IDX_W-1:0] ar_idx,
+  output logic                  ar_split_free,
+
+  // table contents
+  output logic [AR_DEPTH-1:0][  AXI_ID_W-1:0] ent_id,
+  output logic [AR_DEPTH-1:0][AXI_ADDR_W-1:0] ent_addr,
+  output logic [AR_DEPTH-1:0][ AXI_LEN_W-1:0] ent_len,
+  output logic [AR_DEPTH-1:0][           2:0] ent_size,
+  output logic [AR_DEPTH-1:0][    PAGE_W-1:0] ent_wrap_mask,
+  output logic [AR_DEPTH-1:0]                 ent_hp,
+  output logic [AR_DEPTH-1:0][           1:0] ent_resp,
+  output logic [AR_DEPTH-1:0]                 ent_split_ok,
+
+  // splitter lanes
+  output logic [NUM_LANES-1:0]               cand_valid,
+  output logic [NUM_LANES-1:0][AR_IDX_W-1:0] cand_idx,
+  output logic [NUM_LANES-1:0][AR_DEPTH-1:0] cand_pick,
+  input  logic [NUM_LANES-1:0]               take,
+  input  logic [NUM_LANES-1:0]               take_new,
+  input  logic [NUM_LANES-1:0]               done,
+  input  logic [NUM_LANES-1:0][AR_IDX_W-1:0] done_idx,
+
+  // entry retired by the read return
+  input logic                free_valid,
+  input logic [AR_IDX_W-1:0] free_idx
+);
+
+  localparam int CNT_W = $clog2(AR_DEPTH + 1);
+  localparam int LANE_BE = 0;
+  localparam int LANE_HP = 1;
+
+  logic [ AR_DEPTH-1:0]               ent_valid;
+  logic [ AR_DEPTH-1:0]               ent_taken;
+  logic [ AR_DEPTH-1:0]               ent_link;
+  logic [ AR_DEPTH-1:0][AR_IDX_W-1:0] ent_next;
+  logic [ AR_DEPTH-1:0][AR_DEPTH-1:0] older;
+  logic [    CNT_W-1:0]               used;
+  logic                               alloc_valid;
+  logic [ AR_IDX_W-1:0]               alloc_idx;
+  logic [ AR_DEPTH-1:0]               in_use;
+  logic [ AR_IDX_W-1:0]               idle_idx;
+  logic [ AR_IDX_W-1:0]               after_idx;
+
+  logic [      IDS-1:0]               split_busy;
+  logic [      IDS-1:0][AR_IDX_W-1:0] split_tail;
+
+  logic                               fire;
+  logic                               new_dram;
+  logic [NUM_LANES-1:0]               new_done;
+  logic                               append;
+  logic                               tail_done;
+  logic [NUM_LANES-1:0]               old_done;
+  logic [NUM_LANES-1:0][AXI_ID_W-1:0] done_id;
+
+  logic [ AR_DEPTH-1:0]               ent_dram;
+  logic [NUM_LANES-1:0][AR_DEPTH-1:0] cand;
+
+  // admission, four entries held back for the high-priority class
+  assign ar_ready = alloc_valid && (ar_hp || (used < CNT_W'(AR_DEPTH - AR_HP_RSV)));
+  assign fire = ar_valid && ar_ready;
+  assign ar_idx = alloc_idx;
+
+  // the next free entry is worked out a cycle ahead, with and without this cycle's
+  // allocation, and an entry freed meanwhile waits one cycle more
+  always_comb begin
+    in_use = ent_valid;
+    in_use[alloc_idx] = 1'b1;
+    idle_idx = '0;
+    after_idx = '0;
+    for (int e = AR_DEPTH - 1; e >= 0; e--) begin
+      if (!ent_valid[e]) begin
+        idle_idx = AR_IDX_W'(e);
+      end
+      if (!in_use[e]) begin
+        after_idx = AR_IDX_W'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b1;
+      alloc_idx   <= '0;
+    end else begin
+      alloc_valid <= fire ? !(&in_use) : !(&ent_valid);
+      alloc_idx   <= fire ? after_idx : idle_idx;
+    end
+  end
+
+  // per-id split order
+  assign ar_split_free = !split_busy[ar_id];
+  assign new_dram = (ar_resp == 2'b00);
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      new_done[l] = done[l] && fire && (done_idx[l] == ar_idx);
+      old_done[l] = done[l] && !new_done[l];
+      done_id[l]  = ent_id[done_idx[l]];
+    end
+  end
+
+  assign append = fire && new_dram && !(|new_done);
+  assign tail_done = split_busy[ar_id]
+      && ((old_done[0] && (done_idx[0] == split_tail[ar_id]))
+      || (old_done[1] && (done_idx[1] == split_tail[ar_id])));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_busy <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (old_done[l] && !ent_link[done_idx[l]]) begin
+          split_busy[done_id[l]] <= 1'b0;
+        end
+      end
+      if (append) begin
+        split_busy[ar_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_tail <= '0;
+    end else if (append) begin
+      split_tail[ar_id] <= ar_idx;
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_valid <= '0;
+      ent_taken <= '0;
+      ent_link <= '0;
+      ent_split_ok <= '0;
+      used <= '0;
+    end else begin
+      used <= used + CNT_W'(fire) - CNT_W'(free_valid);
+
+      if (free_valid) begin
+        ent_valid[free_idx] <= 1'b0;
+      end
+
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (take[l]) begin
+          ent_taken[cand_idx[l]] <= 1'b1;
+        end
+        if (old_done[l] && ent_link[done_idx[l]]) begin
+          ent_split_ok[ent_next[done_idx[l]]] <= 1'b1;
+        end
+      end
+
+      if (append && split_busy[ar_id] && !tail_done) begin
+        ent_link[split_tail[ar_id]] <= 1'b1;
+      end
+
+      if (fire) begin
+        ent_valid[ar_idx] <= 1'b1;
+        ent_taken[ar_idx] <= |take_new;
+        ent_link[ar_idx] <= 1'b0;
+        ent_split_ok[ar_idx] <= append && (!split_busy[ar_id] || tail_done);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ent_next <= '0;
+    end else if (append && split_busy[ar_id] && !tail_done) begin
+      ent_next[split_tail[ar_id]] <= ar_idx;
+    end
+  end
+
+  // payload
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      ent_id[ar_idx] <= ar_id;
+      ent_addr[ar_idx] <= ar_addr;
+      ent_len[ar_idx] <= ar_len;
+      ent_size[ar_idx] <= ar_size;
+      ent_wrap_mask[ar_idx] <= ar_wrap_mask;
+      ent_hp[ar_idx] <= ar_hp;
+      ent_resp[ar_idx] <= ar_resp;
+    end
+  end
+
+  // age matrix, older[e][j] set when j arrived before e
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older <= '0;
+    end else if (fire) begin
+      for (int e = 0; e < AR_DEPTH; e++) begin
+        older[e][ar_idx] <= 1'b0;
+      end
+      older[ar_idx] <= ent_valid;
+    end
+  end
+
+  // oldest waiting burst per lane
+  always_comb begin
+    for (int e = 0; e < AR_DEPTH; e++) begin
+      ent_dram[e] = (ent_resp[e] == 2'b00);
+      cand[LANE_BE][e] = ent_valid[e] && !ent_taken[e] && ent_dram[e] && !ent_hp[e];
+      cand[LANE_HP][e] = ent_valid[e] && !ent_taken[e] && ent_dram[e] && ent_hp[e]
+          && ent_split_ok[e];
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      cand_valid[l] = |cand[l];
+      cand_idx[l]   = '0;
+      for (int e = 0; e < AR_DEPTH; e++) begin
+        cand_pick[l][e] = cand[l][e] && !(|(cand[l] & older[e]));
+        if (cand_pick[l][e]) begin
+          cand_idx[l] = AR_IDX_W'(e);
+        end
+      end
+    end
+  end
+
+endmodule

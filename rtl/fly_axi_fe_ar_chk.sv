@@ -1,0 +1,44 @@
+module fly_axi_fe_ar_chk
+  import fly_pkg::*;
+(
+  input logic                                                clk,
+  input logic                                                rst_n,
+  input logic                                                fire,
+  input logic [  $clog2(AR_DEPTH)-1:0]                       ar_idx,
+  input logic [          AR_DEPTH-1:0]                       ent_valid,
+  input logic [          AR_DEPTH-1:0]                       ent_taken,
+  input logic [          AR_DEPTH-1:0]                       ent_hp,
+  input logic [          AR_DEPTH-1:0]                       ent_split_ok,
+  input logic [$clog2(AR_DEPTH+1)-1:0]                       used,
+  input logic [         NUM_LANES-1:0]                       cand_valid,
+  input logic [         NUM_LANES-1:0][$clog2(AR_DEPTH)-1:0] cand_idx,
+  input logic [         NUM_LANES-1:0]                       take,
+  input logic [         NUM_LANES-1:0]                       old_done,
+  input logic [         NUM_LANES-1:0][$clog2(AR_DEPTH)-1:0] done_idx,
+  input logic                                                free_valid,
+  input logic [  $clog2(AR_DEPTH)-1:0]                       free_idx
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_used :
+  assert property (used == $countones(ent_valid));
+  a_be_limit :
+  assert property ($countones(ent_valid & ~ent_hp) <= AR_DEPTH - AR_HP_RSV);
+  a_alloc_free :
+  assert property (fire |-> !ent_valid[ar_idx]);
+  a_retire_valid :
+  assert property (free_valid |-> ent_valid[free_idx] && !(fire && ar_idx == free_idx));
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    a_take :
+    assert property (take[l] |-> cand_valid[l] && ent_valid[cand_idx[l]]
+        && !ent_taken[cand_idx[l]]);
+    a_done :
+    assert property (old_done[l] |-> ent_valid[done_idx[l]] && ent_taken[done_idx[l]]
+        && ent_split_ok[done_idx[l]]);
+  end
+
+endmodule
+
+bind fly_axi_fe_ar fly_axi_fe_ar_chk u_chk (.*);
