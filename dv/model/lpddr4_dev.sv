@@ -617,7 +617,11 @@ module lpddr4_dev
             state_error("srx_state", r, -1, CMD_SRX, t_srx[r], c);
           end else begin
             spacing("cke", r, -1, CMD_SRE, t_sre[r], ns(int'(tim.cke)), c);
-            for (int k = 0; k < BANKS; k++) refreshed(r, k);
+            // self-refresh refreshed every bank, so a new per-bank round starts
+            for (int k = 0; k < BANKS; k++) begin
+              refreshed(r, k);
+              round_done[r][k] = 1'b0;
+            end
           end
           in_sr[r] = 1'b0;
           t_srx[r] = now;

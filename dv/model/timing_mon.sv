@@ -386,7 +386,7 @@ module timing_mon
               else round_done[r][bank] <= 1'b1;
             end
           end
-          if (is_refab) round_done[r] <= '0;
+          if (is_refab || is_srx) round_done[r] <= '0;
           if (is_pde) in_pd[r] <= 1'b1;
           if (is_pdx) in_pd[r] <= 1'b0;
           if (is_sre) in_sr[r] <= 1'b1;
