@@ -84,7 +84,7 @@ def main():
     rows = []
     for spec in args.unit:
         unit, test, count = spec.split("=")
-        files = sorted(p for p in pathlib.Path("rtl").glob(f"{unit}*.sv") if not p.name.endswith("_chk.sv"))
+        files = sorted(p for p in pathlib.Path("rtl").glob(f"{unit}*.sv") if not p.name.endswith(("_chk.sv", "_if.sv")))
         pool = {"control": [], "data": []}
         for path in files:
             for number, kind, old, new, code in candidates(path):
