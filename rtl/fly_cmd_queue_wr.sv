@@ -81,7 +81,7 @@ module fly_cmd_queue_wr
   assign issued_now  = wr_issue_hot & live;
 
   // The write buffer learns of an issue a cycle after it, so pending is trusted only from
-  // the second cycle after the issue (settled).
+  // the second cycle after the issue (settled_q).
   assign release_now = busy_q & settled_q & ~pending & ~fwd_users;
 
   // promoted writes pass the class on to what they wait on
