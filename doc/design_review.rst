@@ -9,54 +9,78 @@ suite is marked as planned, and the README's known-issues list names it.
 First review
 ------------
 
-===== ============================================================ ======== ============================================================ ==================================
+===== ============================================================ ======== ============================================================ ========================================
 Case  Failing case                                                 Severity Fix                                                          Covered by
-===== ============================================================ ======== ============================================================ ==================================
-R1    A high-priority read of a chunk with a queued partial write  high     The write it waits on takes the high-priority class and may  ``hp_raw_partial``, ``hp_raw_full``
-      waits for the write, which no write turn ever serves.                 open a write turn for itself. Forwards issue at row-hit      (planned)
+===== ============================================================ ======== ============================================================ ========================================
+R1    A high-priority read of a chunk with a queued partial write  high     The write it waits on takes the high-priority class and may  ``hp_raw_partial``, ``hp_raw_full``,
+      waits for the write, which no write turn ever serves.                 open a write turn for itself. Forwards issue at row-hit      ``cmdq_promote``
                                                                             priority, a high-priority forward at high priority.
-R2    An MWR issues at the edge at which a read of its chunk        high     The entry check sees the issue and free events of its own    ``same_cycle_issue`` (planned),
-      enters. The read waits on an issue already broadcast and              cycle. A write entry is never freed in a cycle in which a    pipeline model in ``make model``
-      hangs with its slot.                                                  new forward matches it.
-R3    Two ports present first beats for one channel in one cycle,  medium   One W-beat arbiter per channel. B queued per port in AW      ``three_port_writes`` (planned)
-      and the single buffer port takes both.                                order with done flags, sent from the head.
-R4    A high-priority chunk waits behind a best-effort chunk that  high     Separate lane, splitter and chunk register per class and     ``hp_blocked_be_lane`` (planned)
-      cannot enter its full queue.                                          port. A chunk leaves its lane only with a slot and a credit.
-R5    A REFab issued just before a switch request holds the first  high     From dispatch no REF, SRE or SRX starts, and QUIESCE waits   ``switch_after_refab`` (planned)
-      script command for tRFCab, outside the quiesce budget.                until tRFC and tXSR have expired, while traffic flows.
+R2    An MWR issues at the edge at which a read of its chunk       high     The entry check sees the issue and free events of its own    ``same_cycle_issue``, ``cmdq_r2_raw``,
+      enters. The read waits on an issue already broadcast and              cycle. A write entry is never freed in a cycle in which a    ``cmdq_r2_war``, ``cmdq_r2_waw``,
+      hangs with its slot.                                                  new forward matches it.                                      ``cmdq_r2_forward_free``, pipeline
+                                                                                                                                         model in ``make model``
+R3    Two ports present first beats for one channel in one cycle,  medium   One W-beat arbiter per channel. B queued per port in AW      ``three_port_writes``,
+      and the single buffer port takes both.                                order with done flags, sent from the head.                   ``cmdq_r3_three_ports``
+R4    A high-priority chunk waits behind a best-effort chunk that  high     Separate lane, splitter and chunk register per class and     ``hp_blocked_be_lane``,
+      cannot enter its full queue.                                          port. A chunk leaves its lane only with a slot and a credit. ``axi_fe_hp_block``
+R5    A REFab issued just before a switch request holds the first  high     From dispatch no REF, SRE or SRX starts, and QUIESCE waits   ``switch_after_refab``,
+      script command for tRFCab, outside the quiesce budget.                until tRFC and tXSR have expired, while traffic flows.       ``switch_after_refpb``, ``seq_hold``
 R6    A fault or timeout after the swap leaves the wrong set point high     A fault after a swap mark or with a handshake open keeps the ``switch_timeout_abort``,
-      active, or sends the swap-back MRW while the PHY is busy.             buses. A timeout withdraws the request, and the handler      ``fault_after_swap`` (planned)
-                                                                            waits for the PHY to be idle before any command.
-R7    Self-refresh entry at debt 7 forgets the debt, so 15         high     The rank pays its debt to zero before SRE.                   ``sr_entry_debt`` (planned)
+      active, or sends the swap-back MRW while the PHY is busy.             buses. A timeout withdraws the request, and the handler      ``fault_after_swap``, ``seq_abort``,
+                                                                            waits for the PHY to be idle before any command.             ``seq_fault_hold``,
+                                                                                                                                         ``seq_fault_release``
+R7    Self-refresh entry at debt 7 forgets the debt, so 15         high     The rank pays its debt to zero before SRE.                   ``sr_entry_debt``, ``sr_entry_debt_pb``
       refreshes are postponed across it.
-R8    A switch at debt 8 in per-bank mode pushes debt to 9.        medium   REFab pays a full round in per-bank mode. A flag tells the   ``switch_max_debt`` (planned)
-                                                                            script of debt above zero and the script pays it first.
+R8    A switch at debt 8 in per-bank mode pushes debt to 9.        medium   REFab pays a full round in per-bank mode. A flag tells the   ``switch_max_debt``,
+                                                                            script of debt above zero and the script pays it first.      ``switch_max_debt_pb``
                                                                             A script that holds the bus too long raises REF_OVERDUE.
-R9    A switch request runs half-loaded microcode or activates a   medium   Configuration hold: no dispatch while it is set, and         ``cfg_hold_reload`` (planned)
-      half-written timing bank.                                             microcode and inactive-bank writes only while it is set.
-R10   Best-effort row hits keep pushing out the PRE a              high     While a high-priority read needs a PRE on a bank, best-      ``hp_row_conflict`` (planned)
-      high-priority read needs.                                             effort CAS to that bank are masked.
-R11   Two reserved slots throttle a long high-priority read under  high     Six high-priority slots per port and channel and six         ``hp_long_read`` (planned)
+R9    A switch request runs half-loaded microcode or activates a   medium   Configuration hold: no dispatch while it is set, and         ``cfg_hold_reload``, ``seq_hold``,
+      half-written timing bank.                                             microcode and inactive-bank writes only while it is set.     ``seq_regs``
+R10   Best-effort row hits keep pushing out the PRE a              high     While a high-priority read needs a PRE on a bank, best-      ``hp_row_conflict``,
+      high-priority read needs.                                             effort CAS to that bank are masked.                          ``sched_hp_conflict``
+R11   Two reserved slots throttle a long high-priority read under  high     Six high-priority slots per port and channel and six         ``hp_long_read``, ``cmdq_reserve``
       load, missing the bound by about 67 cycles.                           high-priority read entries per channel.
-===== ============================================================ ======== ============================================================ ==================================
+===== ============================================================ ======== ============================================================ ========================================
 
 Second review
 -------------
 
-===== ============================================================ ======== ============================================================ ==================================
+===== ============================================================ ======== ============================================================ ========================================
 Case  Failing case                                                 Severity Fix                                                          Covered by
-===== ============================================================ ======== ============================================================ ==================================
-S1    A write entry kept for a pending forward is matched by a     high     A write entering the queue supersedes older writes of its    ``stale_forward`` (planned)
-      later read after a newer write to the chunk has left, so              chunk: they take no new match and keep data only for the
+===== ============================================================ ======== ============================================================ ========================================
+S1    A write entry kept for a pending forward is matched by a     high     A write entering the queue supersedes older writes of its    ``stale_forward``,
+      later read after a newer write to the chunk has left, so              chunk: they take no new match and keep data only for the     ``cmdq_stale_forward``
       the read gets stale data.                                             forwards already matched.
-S2    The command set has no MPC, so ZQ calibration can never run. medium   MPC command code with ZQ start and latch, zqcal and zqlat    device model requires ZQ
-                                                                            in the timing banks.                                         calibration before the first ACT
-S3    A high-priority read waits on a partial write that waits on  high     Promotion is transitive along the dependency chain, for the  ``hp_promote_chain`` (planned)
+S2    The command set has no MPC, so ZQ calibration can never run. medium   MPC command code with ZQ start and latch, zqcal and zqlat    device model requires ZQ calibration
+                                                                            in the timing banks.                                         before the first ACT
+S3    A high-priority read waits on a partial write that waits on  high     Promotion is transitive along the dependency chain, for the  ``hp_promote_chain``, ``cmdq_promote``
       a best-effort read whose ACT the high-priority rules bar.             PRE, ACT and CAS of every promoted entry.
-S4    A steady high-priority stream starves best-effort writes,    medium   After 16 high-priority CAS in a row with a best-effort entry ``hp_stream_writes`` (planned)
+S4    A steady high-priority stream starves best-effort writes,    medium   After 16 high-priority CAS in a row with a best-effort entry ``hp_stream_writes``, ``sched_escape``
       and WREADY stays low for as long as it lasts.                         over the age cap, the oldest over-age entry goes next.
-S5    A rank re-enters self-refresh without a refresh after a      high     Self-refresh exit sets the debt to one full refresh, which   ``sr_reentry`` (planned)
+S5    A rank re-enters self-refresh without a refresh after a      high     Self-refresh exit sets the debt to one full refresh, which   ``sr_reentry``, ``sr_reentry_pb``
       short exit.                                                           is paid before the next entry.
-S6    A high-priority read blocked by its ID holds up unrelated    high     The high-priority lane splits the oldest high-priority read  ``hp_id_blocked`` (planned)
+S6    A high-priority read blocked by its ID holds up unrelated    high     The high-priority lane splits the oldest high-priority read  ``hp_id_blocked``
       high-priority reads behind it in AR order.                            whose older same-ID reads are all fully split.
-===== ============================================================ ======== ============================================================ ==================================
+===== ============================================================ ======== ============================================================ ========================================
+
+Found during implementation
+---------------------------
+
+Building the scheduler showed five more faults in the plan's pick and turn rules, each a starvation or a
+deadlock. The fixes are described in the Scheduler section of the design document.
+
+===== ============================================================ ======== ============================================================ ========================================
+Case  Failing case                                                 Severity Fix                                                          Covered by
+===== ============================================================ ======== ============================================================ ========================================
+I1    A promoted write that a high-priority read waits on never    high     Promoted writes take the write turn ahead of high-priority   ``sched_hp``
+      issues: the stream of high-priority reads keeps reloading             reads.
+      tRTW.
+I2    A high-priority or over-age CAS is starved by best-effort    high     While such a CAS waits, best-effort CAS to the other rank    ``sched_hp``
+      CAS to the other rank, each of which restarts tRTRS.                  are held.
+I3    Two high-priority entries to different rows of one bank      high     A PRE waits while unblocked high-priority row hits remain on ``sched_hp``
+      thrash: each PRE closes the row the other has just opened.            its bank.
+I4    The age escape deadlocks when the over-age entry waits on a  high     Only unblocked over-age entries start or keep the escape.    ``sched_hp``
+      high-priority read, which the escape holds back.
+I5    The write turn never ends when every queued write is         high     Turns count only unblocked entries.                          ``sched_random``
+      blocked, so the reads they wait on never issue.
+===== ============================================================ ======== ============================================================ ========================================

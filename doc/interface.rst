@@ -33,43 +33,51 @@ Ports
 AXI4 slave ports
 ~~~~~~~~~~~~~~~~
 
+
+Ports
+-----
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
 Each AXI signal of the top is an array indexed by port (0 to 2), for example ``s_axi_arvalid[1]``.
 
-========================= ===== ===== ==================================================
-Signal                    Dir   Width Notes
-========================= ===== ===== ==================================================
-``s_axi_awid``            in    4
-``s_axi_awaddr``          in    34    byte address
-``s_axi_awlen``           in    8     beats minus one
-``s_axi_awsize``          in    3     up to 16 bytes a beat
-``s_axi_awburst``         in    2     FIXED gives SLVERR
-``s_axi_awlock``          in    1     exclusive completes as normal, OKAY
-``s_axi_awcache``         in    4     ignored
-``s_axi_awprot``          in    3     ignored
-``s_axi_awqos``           in    4     ignored (writes have no class)
+========================= ======= ===== ==================================================
+Signal                    Dir     Width Notes
+========================= ======= ===== ==================================================
+``s_axi_awid``            in      4
+``s_axi_awaddr``          in      34    byte address
+``s_axi_awlen``           in      8     beats minus one
+``s_axi_awsize``          in      3     up to 16 bytes a beat
+``s_axi_awburst``         in      2     INCR and WRAP
+``s_axi_awlock``          in      1     exclusive completes as normal, OKAY
+``s_axi_awcache``         in      4     ignored
+``s_axi_awprot``          in      3     ignored
+``s_axi_awqos``           in      4     ignored (writes have no class)
 ``s_axi_awvalid/awready`` in/out
-``s_axi_wdata``           in    128
-``s_axi_wstrb``           in    16
-``s_axi_wlast``           in    1
+``s_axi_wdata``           in      128
+``s_axi_wstrb``           in      16    passed to the DRAM as the write mask
+``s_axi_wlast``           in      1     ignored, beats are counted from ``awlen``
 ``s_axi_wvalid/wready``   in/out
-``s_axi_bid``             out   4
-``s_axi_bresp``           out   2
+``s_axi_bid``             out     4
+``s_axi_bresp``           out     2
 ``s_axi_bvalid/bready``   out/in
-``s_axi_ar*``             in          as the AW group; ``arqos`` selects the class
-``s_axi_rid``             out   4
-``s_axi_rdata``           out   128
-``s_axi_rresp``           out   2
-``s_axi_rlast``           out   1
+``s_axi_ar*``             in            as the AW group; ``arqos`` selects the class
+``s_axi_rid``             out     4
+``s_axi_rdata``           out     128
+``s_axi_rresp``           out     2
+``s_axi_rlast``           out     1
 ``s_axi_rvalid/rready``   out/in
-========================= ===== ===== ==================================================
+========================= ======= ===== ==================================================
 
 APB4 slave
 ~~~~~~~~~~
 
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``,
-``prdata[31:0]``, ``pready``, ``pslverr``. Accesses are word aligned and ``pstrb`` and ``pprot`` are ignored
-(every write writes the whole word). Every access completes in its first access cycle except a read of
-``UC_DATA``, which takes one wait state.
+``prdata[31:0]``, ``pready``, ``pslverr``. ``pstrb`` and ``pprot`` are ignored (every write writes the whole
+word). An access whose ``paddr[1:0]`` is not zero gets PSLVERR. Every access completes in its first access
+cycle except a read of ``UC_DATA``, which takes one wait state. A refused ``UC_DATA`` read takes the wait state
+too and gets PSLVERR in its second access cycle.
 
 Frequency-change request port and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -79,44 +87,41 @@ Signal               Dir   Width Notes
 ==================== ===== ===== ==========================================================================
 ``fc_req_valid``     in    1     request a switch to set point ``fc_req_sp``
 ``fc_req_ready``     out   1     high when the request can be queued (at most one pending request)
-``fc_req_sp``        in    2     target set point, 0 to 2
-``fc_rsp_valid``     out   1     one-cycle pulse when the request has completed
+``fc_req_sp``        in    2     target set point, 0 to 2 (3 is answered with an abort)
+``fc_rsp_valid``     out   1     one-cycle pulse that answers a frequency change (see `Events`_)
 ``fc_rsp_abort``     out   1     with ``fc_rsp_valid``: the switch was aborted, the origin set point is active
 ``irq``              out   1     level, ``|(IRQ_STATUS & IRQ_ENABLE)``
 ==================== ===== ===== ==========================================================================
-
-A request for the set point that is already active completes without a script: ``fc_rsp_valid`` pulses
-with ``fc_rsp_abort`` low, at the earliest two cycles after the request handshake.
 
 PHY interface
 ~~~~~~~~~~~~~
 
 The command, write-data and read-data groups are arrays indexed by channel (0 or 1).
 
-======================== ===== ===== =========================================================================
-Signal                   Dir   Width Notes
-======================== ===== ===== =========================================================================
-``phy_cmd_valid``        out   1     a command in this cycle
-``phy_cmd``              out   4     command code, table below
-``phy_cs``               out   2     rank mask, one-hot for traffic, any non-zero mask for script commands
-``phy_bank``             out   3
-``phy_row``              out   18
-``phy_col``              out   6     column bits C9 to C4 (C3 to C0 are zero for BL16)
-``phy_ma``               out   6     mode-register address of MRW and MRR
-``phy_op``               out   8     MRW data, MPC operand
-``phy_wrdata_en``        out   1
-``phy_wrdata``           out   128
-``phy_wrdata_mask``      out   16    1 = byte not written
-``phy_rddata_en``        out   1
-``phy_rddata_valid``     in    1
-``phy_rddata``           in    128
-``phy_init_start``       out   1     shared: frequency change request
-``phy_init_freq``        out   2     shared: set point of the PHY
-``phy_init_complete``    in    1     shared: PHY idle (high) or changing (low)
-``phy_ctrlupd_req/ack``  out/in      shared
-``phy_phyupd_req/ack``   in/out      shared
-``dram_reset_n``         out   1     shared, DRAM reset
-======================== ===== ===== =========================================================================
+======================== ======= ===== =========================================================================
+Signal                   Dir     Width Notes
+======================== ======= ===== =========================================================================
+``phy_cmd_valid``        out     1     a command in this cycle
+``phy_cmd``              out     4     command code, table below
+``phy_cs``               out     2     rank mask, one-hot for traffic, any non-zero mask for script commands
+``phy_bank``             out     3
+``phy_row``              out     18
+``phy_col``              out     6     column bits C9 to C4 (C3 to C0 are zero for BL16)
+``phy_ma``               out     6     mode-register address of MRW and MRR
+``phy_op``               out     8     MRW data, MPC operand
+``phy_wrdata_en``        out     1
+``phy_wrdata``           out     128
+``phy_wrdata_mask``      out     16    1 = byte not written
+``phy_rddata_en``        out     1
+``phy_rddata_valid``     in      1
+``phy_rddata``           in      128
+``phy_init_start``       out     1     shared: frequency change request
+``phy_init_freq``        out     2     shared: set point of the PHY
+``phy_init_complete``    in      1     shared: PHY idle (high) or changing (low)
+``phy_ctrlupd_req/ack``  out/in        shared
+``phy_phyupd_req/ack``   in/out        shared
+``dram_reset_n``         out     1     shared, DRAM reset
+======================== ======= ===== =========================================================================
 
 =============== ==== ====================================================
 Command         Code Fields used
@@ -144,25 +149,33 @@ Fields that a command does not use are don't care. CA encoding and CKE belong to
 PHY timing rules
 ~~~~~~~~~~~~~~~~
 
-The latencies below are fields of the active timing bank (see `Timing banks`_).
+The latencies below are fields of the timing bank that is active in the cycle in which the command issues
+(see `Timing banks`_). A command keeps them after a later set-point swap.
 
 * Write data. For a WR or MWR in cycle *t*, ``phy_wrdata_en`` is high in cycles *t* + ``wrlat`` and
   *t* + ``wrlat`` + 1. The first cycle carries chunk bytes 0 to 15, the second bytes 16 to 31. WR is used only
-  when every byte of the chunk is written; otherwise MWR is used and the mask marks the bytes not written.
+  when every byte of the chunk is written. Otherwise MWR is used and the mask marks the bytes not written.
 * Read data. For a RD or MRR in cycle *t*, ``phy_rddata_en`` is high in cycles *t* + ``rddata_en`` and
   *t* + ``rddata_en`` + 1. The PHY must return ``phy_rddata_valid`` exactly ``rdlat`` cycles after each
   ``phy_rddata_en`` cycle, with bytes 0 to 15 first. The controller never back-pressures read data.
 * MRR data. The mode-register value is byte 0 of the first data cycle. In byte mode the second die's value is
-  byte 1. Other bytes are don't care.
+  byte 1. The controller reads only bytes 0 and 1 of the first data cycle, and the PHY may return any value in
+  the other bytes and in byte 1 of an x16 device.
+* Forwarded reads. A read served from a queued write (see `Ordering`_) sends no command to the PHY and raises
+  no ``phy_rddata_en``. It still takes the read-return slot that a RD issued in its cycle would take, so it
+  keeps ``ccd`` from every RD, MRR and other forward of its channel. No other timing field applies to it.
 * Frequency change. The controller drives ``phy_init_freq`` and raises ``phy_init_start``. The PHY drops
   ``phy_init_complete`` to take the request (the clock may change from then on) and raises it again when
   done. The controller then drops ``phy_init_start``. The PHY must keep ``phy_init_complete`` high while it is
   idle.
 * Controller update. The controller raises ``phy_ctrlupd_req``, the PHY raises ``phy_ctrlupd_ack``, the
-  controller drops the request and the PHY drops the acknowledge.
+  controller drops the request and the PHY drops the acknowledge. The PHY needs a quiet interface while
+  ``phy_ctrlupd_ack`` is high, with no command and no data transfer, so a script must own the command buses
+  (see `Quiesce and bus ownership`_) before it starts this handshake.
 * PHY update. The PHY raises ``phy_phyupd_req``. The controller runs the PHY-update script, which raises
   ``phy_phyupd_ack`` once the command bus is quiet. The PHY drops the request and the controller drops the
-  acknowledge.
+  acknowledge. If the request is already low when the script starts the acknowledge, the handshake completes
+  without raising ``phy_phyupd_ack``.
 
 Transactions
 ------------
@@ -170,31 +183,42 @@ Transactions
 Chunks and address map
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The controller works in 32-byte chunks. Every AXI burst is split into the chunks it touches. The chunk
-address is AXI address bits 33 to 5 (29 bits), and each DRAM address bit takes one of them through the
-``MAP0`` to ``MAP4`` registers: one channel bit, one rank bit, three bank bits, 18 row bits and six column
+The controller works in 32-byte chunks. Every AXI burst is split into chunks, where a chunk is a run of
+consecutive beats within one 32-byte block. A WRAP burst that comes back into the block it started in
+therefore makes two chunks of that block.
+
+The chunk address is AXI address bits 33 to 5 (29 bits), and each DRAM address bit takes one of them through
+the ``MAP0`` to ``MAP4`` registers: one channel bit, one rank bit, three bank bits, 18 row bits and six column
 bits. Each bank bit can be XORed with a selected row bit (``BANK_XOR``). Row bits at or above
 ``DEV.ROW_BITS`` are zero, and the rank bit is zero with one rank. Software must program a map in which
-distinct chunk addresses below the capacity give distinct DRAM addresses; the reset map is such a map.
+distinct chunk addresses below the capacity give distinct DRAM addresses. The reset map is such a map.
 
 Bursts
 ~~~~~~
 
-INCR and WRAP bursts of any legal AXI length and size, narrow and unaligned, are supported. A burst must not
-cross a 4 KB boundary (AXI rule). Read data of a narrow beat is placed on the byte lanes of its address, and
-the other lanes are don't care. Writes honour ``wstrb``.
+INCR and WRAP bursts of any legal AXI length and size, narrow and unaligned, are supported. Read data of a
+narrow beat is placed on the byte lanes of its address, and the other lanes are don't care. Writes honour
+``wstrb``.
 
-==================================================== ========================================================
-Case                                                 Response
-==================================================== ========================================================
-FIXED burst                                          SLVERR, no DRAM access, W beats taken and dropped
-any byte of the burst at or above ``CAPACITY``       DECERR, no DRAM access, W beats taken and dropped
-exclusive access (``axlock`` = 1)                    performed as a normal access, OKAY
-all other bursts                                     OKAY
-==================================================== ========================================================
+============================================================ ===================================================
+Case                                                         Response
+============================================================ ===================================================
+any byte of the burst at or above ``CAPACITY``               DECERR
+FIXED or reserved (3) burst type                             SLVERR
+size above 16 bytes                                          SLVERR
+WRAP of a length other than 2, 4, 8 or 16 beats, or with a   SLVERR
+start address not aligned to the size
+a DECERR case and a SLVERR case together                     DECERR
+exclusive access (``axlock`` = 1)                            performed as a normal access, OKAY
+all other bursts                                             OKAY
+============================================================ ===================================================
 
-An error read returns ``arlen`` + 1 beats with the error response, in its place in per-ID order. An error
-write returns its B in its place in AW order.
+An error burst makes no DRAM access. An error read returns ``arlen`` + 1 beats with the error response, in its
+place in per-ID order. An error write takes and drops its W beats and returns its B in its place in AW order.
+
+A burst must not cross a 4 KB boundary (AXI rule). An INCR burst that does is not refused. Its addresses wrap
+within its 4 KB page, and it gets DECERR if its last byte, counted without the wrap, is at or above
+``CAPACITY``.
 
 Classes
 ~~~~~~~
@@ -205,6 +229,9 @@ A high-priority read completes within its unloaded latency plus tRC, tRFCpb and 
 best-effort load, in per-bank refresh mode. Excluded from that bound are: a high-priority read that shares its
 ID with an older best-effort read, self-refresh exit, and a frequency switch.
 
+When R data of several IDs is ready on a port, high-priority reads are sent first and the others in round
+robin. R changes to another ID only at a 32-byte address boundary, for error bursts as well as for data.
+
 Ordering
 ~~~~~~~~
 
@@ -213,15 +240,23 @@ Requests that meet                                              Outcome
 =============================================================== ===============================================
 R of one port and one ID                                        in AR order
 B of one port                                                   in AW order (so also per ID)
-R or B of different IDs or ports                                order free; R beats of different IDs
-                                                                interleave only at 32-byte chunk boundaries
+R or B of different IDs or ports                                order free. R beats of different IDs
+                                                                interleave only at 32-byte boundaries.
 read accepted after the B of a write, bytes overlapping         returns that write's data (or newer)
 read and write in flight together, bytes overlapping            the read sees either the old or the new data,
                                                                 byte by byte the same choice within a chunk
-two writes in flight together to one byte, different ports      the later-completing one is undefined; the
-                                                                byte ends with one of the two values
+two writes in flight together to one byte, different ports      the later-completing one is undefined. The
+                                                                byte ends with one of the two values.
 two writes of one port to one byte                              the later in AW order wins
 read and write of one chunk entering one channel in one cycle   the write is ordered first
+read entering its channel queue in the cycle in which a write   the read is neither forwarded nor held. Its RD
+of its chunk issues                                             follows the WR on the bus and returns the
+                                                                written data.
+read of a chunk whose newest queued write is unissued and       forwarded from that write, with no DRAM access.
+writes all 32 bytes                                             Several reads can be forwarded from one write.
+read of a chunk whose newest queued write is unissued and       waits until the write has issued, then reads
+partial                                                         the DRAM
+several writes to one chunk queued together                     each issues, in queue order (no merging)
 any accepted transaction                                        completes exactly once, also across quiesce
                                                                 and frequency switches
 =============================================================== ===============================================
@@ -261,7 +296,7 @@ Offset     Name            Access Fields (reset value)
 0x074      UC_DATA         rw     microcode word at UC_ADDR
 0x080      STATUS          ro     [1:0] ACTIVE_SP, [2] SEQ_IDLE, [3] SEQ_HALTED, [4] SEQ_OWNS_BUS, [25:16] SEQ_PC
 0x084      REF_STATUS      ro     debt and power states, below
-0x088      SEQ_RESULT      ro     last MRR result taken by a script
+0x088      SEQ_RESULT      ro     [15:0] last script MRR result of ch0, [31:16] of ch1 (0)
 0x090      IRQ_STATUS      rw1c   [0] FC_DONE, [1] FC_ABORT, [2] SEQ_FAULT, [3] OVERTEMP, [4] REF_OVERDUE (0)
 0x094      IRQ_ENABLE      rw     same bits (0)
 0x098      Q_STATUS        ro     [5:0] read queue ch0, [13:8] read queue ch1, [20:16] write queue ch0,
@@ -275,20 +310,29 @@ Offset     Name            Access Fields (reset value)
 Field details:
 
 * ``MAP0`` to ``MAP4`` hold six 5-bit fields per word at bits [4:0], [9:5], [14:10], [19:15], [24:20] and
-  [29:25]. Each field is the index (0 to 28) of the chunk-address bit, which is AXI address bit index + 5.
+  [29:25]. Each field is the index (0 to 28) of the chunk-address bit, which is AXI address bit index + 5. A
+  field of 29 or more selects a constant zero.
+* ``BANK_XOR`` uses the row bit after the ``ROW_BITS`` rule, so a row bit at or above ``ROW_BITS`` XORs zero.
+  A row index of 18 or more leaves the bank bit unchanged.
 * ``CAPACITY`` bounds the address space: a burst with any byte at or above ``CAPACITY`` x 2^20 gets DECERR.
 * ``POSTPONE_MAX`` values above 8 act as 8. ``MR4_INTERVAL`` and ``SR_IDLE`` count in units of 16 cycles.
 * ``MR4_TABLE`` entry *c* at bits [4c+3:4c] applies while the worst MR4 rate code read is *c*: [1:0] SCALE of
   the refresh interval (0: x0.25, 1: x0.5, 2: x1, 3: x2), [2] DERATE, [3] OVERTEMP (raises the OVERTEMP
   interrupt). The reset table refreshes at x2 for codes 0 to 2, x1 for code 3, x0.5 for code 4, x0.25 for
   codes 5 to 7, with derating for codes 6 and 7 and over-temperature for code 7.
-* ``REF_STATUS``: refresh debt as a signed 4-bit value per rank, ch0 rank 0 at [3:0], ch0 rank 1 at [7:4],
-  ch1 rank 0 at [11:8], ch1 rank 1 at [15:12]; [17:16] derating active per channel; [21:18] power-down and
-  [25:22] self-refresh, in the order ch0 rank 0, ch0 rank 1, ch1 rank 0, ch1 rank 1.
+* ``REF_STATUS``: refresh debt per rank as a signed 4-bit value saturated to -8 to +7, ch0 rank 0 at [3:0],
+  ch0 rank 1 at [7:4], ch1 rank 0 at [11:8], ch1 rank 1 at [15:12]. [17:16] derating active per channel
+  (from the MR4 table only), [21:18] power-down and [25:22] self-refresh, in the order ch0 rank 0, ch0 rank 1,
+  ch1 rank 0, ch1 rank 1.
+* ``SEQ_RESULT``: each half holds bytes 0 and 1 of the first data cycle of the last MRR that a script issued
+  on that channel. MR4 polls of the refresh unit do not change it.
+* ``Q_STATUS``: an issued read entry leaves the read count one cycle after its issue. The write count is the
+  number of allocated write entries, whether filling, queued, or issued with data still to send or forwards
+  still to copy.
 * ``SEQ_CTRL.START`` queues a software start at ``SEQ_START``. ``SEQ_CTRL.FC_REQ`` queues a frequency change to
   ``FC_SP``, as the request port does.
-* ``UC_ADDR`` increments by one after every ``UC_DATA`` access. ``UC_DATA`` writes and reads are accepted only
-  while ``CFG_HOLD`` is set and the sequencer is idle.
+* ``UC_ADDR`` increments by one after every accepted ``UC_DATA`` access. ``UC_DATA`` writes and reads are
+  accepted only while ``CFG_HOLD`` is set and the sequencer is idle.
 
 Write rules:
 
@@ -309,51 +353,71 @@ value *V* between command A in cycle *t* and command B means that B may be issue
 The active bank is selected by the active set point, which only a swap-marked script command changes. All
 three banks reset to the values of set point 0 of the test plan's timing profile.
 
-=========== ====== ===== ====================================================================================
-Word        Bits   Field Constraint
-=========== ====== ===== ====================================================================================
-+0x00       7:0    rcd   ACT to RD, WR or MWR of the same bank
-+0x00       15:8   rp_pb PRE to ACT or REFpb of the same bank
-+0x00       23:16  rp_ab PREab to any command of the rank
-+0x00       31:24  ras   ACT to PRE of the same bank
-+0x04       7:0    rc    ACT to ACT of the same bank
-+0x04       15:8   rrd   ACT to ACT of another bank of the same rank
-+0x04       23:16  faw   at most four ACT of one rank within any ``faw`` cycles
-+0x04       31:24  rtp   RD to PRE of the same bank
-+0x08       7:0    wtp   WR or MWR to PRE of the same bank
-+0x08       15:8   wtr   WR or MWR to RD of the same rank
-+0x08       23:16  rtw   RD to WR or MWR on the channel
-+0x08       31:24  ccd   CAS to CAS of the same kind and rank
-+0x0c       7:0    ccdmw WR or MWR to MWR of the same bank
-+0x0c       15:8   rtrs  CAS to CAS of the other rank
-+0x0c       23:16  pbr2pbr REFpb to REFpb of the same rank
-+0x0c       31:24  pbr2act REFpb to ACT of another bank of the same rank
-+0x10       7:0    xp    PDX to any command of the rank
-+0x10       15:8   cke   PDE to PDX and SRE to SRX of the rank
-+0x10       23:16  mrr   MRR to any command of the rank
-+0x10       31:24  mrw   MRW or MPC to any command of the rank
-+0x14       9:0    rfc_ab REFab to any command of the rank
-+0x14       25:16  rfc_pb REFpb to ACT or REFpb of the same bank
-+0x18       9:0    xsr   SRX to any command of the rank
-+0x18       25:16  zqcal MPC ZQ start to MPC ZQ latch of the rank
-+0x1c       7:0    zqlat MPC ZQ latch to any command of the rank
+=========== ====== ========= ====================================================================================
+Word        Bits   Field     Constraint
+=========== ====== ========= ====================================================================================
++0x00       7:0    rcd       ACT to RD, WR or MWR of the same bank
++0x00       15:8   rp_pb     PRE to ACT or REFpb of the same bank
++0x00       23:16  rp_ab     PREab to any command of the rank
++0x00       31:24  ras       ACT to PRE of the same bank
++0x04       7:0    rc        ACT to ACT of the same bank
++0x04       15:8   rrd       ACT to ACT of another bank of the same rank
++0x04       23:16  faw       at most four ACT of one rank within any ``faw`` cycles
++0x04       31:24  rtp       RD to PRE of the same bank
++0x08       7:0    wtp       WR or MWR to PRE of the same bank
++0x08       15:8   wtr       WR or MWR to RD of the same rank
++0x08       23:16  rtw       RD to WR or MWR on the channel
++0x08       31:24  ccd       CAS to CAS of the same kind and rank
++0x0c       7:0    ccdmw     WR or MWR to MWR of the same bank
++0x0c       15:8   rtrs      CAS to CAS of the other rank, a separate minimum not added to ``ccd`` or ``rtw``
++0x0c       23:16  pbr2pbr   REFpb to REFpb of the same rank
++0x0c       31:24  pbr2act   REFpb to ACT of another bank of the same rank
++0x10       7:0    xp        PDX to any command of the rank
++0x10       15:8   cke       PDE to PDX and SRE to SRX of the rank
++0x10       23:16  mrr       MRR to any command of the rank
++0x10       31:24  mrw       MRW or MPC to any command of the rank
++0x14       9:0    rfc_ab    REFab to any command of the rank
++0x14       25:16  rfc_pb    REFpb to ACT or REFpb of the same bank
++0x18       9:0    xsr       SRX to any command of the rank
++0x18       25:16  zqcal     MPC ZQ start to MPC ZQ latch of the rank
++0x1c       7:0    zqlat     MPC ZQ latch to any command of the rank
 +0x1c       15:8   rddata_en RD or MRR to ``phy_rddata_en``
-+0x1c       23:16  wrlat WR or MWR to ``phy_wrdata_en``
-+0x1c       31:24  rdlat ``phy_rddata_en`` to ``phy_rddata_valid`` (the PHY's read latency)
-+0x20       15:0   refi  all-bank refresh interval
-+0x20       31:16  refi_pb per-bank refresh interval
-+0x24       3:0    d_rcd derate adder of rcd
-+0x24       7:4    d_ras derate adder of ras
-+0x24       11:8   d_rp  derate adder of rp_pb and rp_ab
-+0x24       15:12  d_rc  derate adder of rc
-+0x24       19:16  d_rrd derate adder of rrd
-=========== ====== ===== ====================================================================================
++0x1c       23:16  wrlat     WR or MWR to ``phy_wrdata_en``
++0x1c       31:24  rdlat     ``phy_rddata_en`` to ``phy_rddata_valid`` (the PHY's read latency)
++0x20       15:0   refi      all-bank refresh interval
++0x20       31:16  refi_pb   per-bank refresh interval
++0x24       3:0    d_rcd     derate adder of rcd
++0x24       7:4    d_ras     derate adder of ras
++0x24       11:8   d_rp      derate adder of rp_pb and rp_ab
++0x24       15:12  d_rc      derate adder of rc
++0x24       19:16  d_rrd     derate adder of rrd
+=========== ====== ========= ====================================================================================
 
 Words +0x28 to +0x3c of each bank are unmapped. While derating is active on a channel its timing checker adds
-the derate adders. The bank rules also hold: an ACT needs its bank precharged, a CAS needs its row open, a
-REFab or SRE needs every bank of the rank precharged, a REFpb needs its bank precharged, a rank in
-power-down takes only PDX and a rank in self-refresh only SRX. The controller keeps every one of these rules
-for every command it issues, whether it comes from traffic, refresh or a script.
+the derate adders. A rule of the form "to any command of the rank" holds for every later command of the rank,
+PRE and PDE included.
+
+Software must keep every bank within these limits:
+
+============================ ========================
+Field                        Limit
+============================ ========================
+``wrlat``, ``rddata_en``     1 to 255 (0 acts as 1)
+``rddata_en`` + ``rdlat``    at most 30
+``ccd``                      at least 2
+============================ ========================
+
+The read-return tag FIFO holds 16 reads per channel, which covers ``rddata_en`` + ``rdlat`` of 30 cycles at
+one read every second cycle. With ``ccd`` of at least 2, the read-type commands of a channel (RD, MRR and
+forwards) are at least two cycles apart, and so are its WR and MWR commands.
+
+A bank is precharged when it is closed, ``rp_pb`` has passed since its last PRE and ``rfc_pb`` since its last
+REFpb. A PRE to a closed bank has no effect and restarts no timer. The bank rules also hold: an ACT needs its
+bank precharged, a CAS needs its row open, a REFab or SRE needs every bank of the rank precharged, a REFpb
+needs its bank precharged, a rank in power-down takes only PDX and a rank in self-refresh only SRX. A PDE or
+SRE is issued only when every bank of the rank meets its precharge timers and no data transfer of the channel
+is in flight. The controller keeps every one of these rules for every command it issues, whether it comes from
+traffic, refresh or a script.
 
 Sequencer
 ---------
@@ -372,70 +436,123 @@ frequency change to set point *n*  request port or ``SEQ_CTRL.FC_REQ`` switch en
 PHY update                         rising ``phy_phyupd_req``           PHY-update entry
 ================================== =================================== =============================
 
-Events are queued and run one at a time, and none is dispatched while ``CFG_HOLD`` is set. A PHY-update
-request that arrives during a script is served after it. A frequency change to the active set point
-completes at once without a script.
+Each source holds one pending event, and events run one at a time. None is dispatched while ``CFG_HOLD`` is
+set. Of the pending events, a software start is dispatched first, then a PHY update, then a switch from the
+request port, then a switch from ``SEQ_CTRL.FC_REQ``. A second ``START`` or ``FC_REQ`` written while one is
+pending merges with it, and ``FC_REQ`` then takes the new ``FC_SP``. A PHY-update request that arrives
+during a script is served after it. While the buses are held after a fault (see `Faults`_), only a software
+start is dispatched.
+
+Every script runs with a target and an origin set point. A switch sets the target to the requested set point
+and the origin to the active one. A PHY update sets both to the active set point. A software start keeps those
+of the previous event (both 0 after reset), so a recovery script can swap back to the origin.
+
+Every frequency-change event, whether from the request port or from ``SEQ_CTRL.FC_REQ``, is answered on
+``fc_rsp_valid`` as follows.
+
+=============================================== =============================================================
+Case                                            Response
+=============================================== =============================================================
+switch to the active set point                  no script. ``fc_rsp_abort`` = 0 and FC_DONE, at the earliest
+                                                two cycles after the request handshake.
+switch to set point 3                           no script. ``fc_rsp_abort`` = 1 and FC_ABORT, with the same
+                                                timing.
+script ends with END, ABORT = 0                 ``fc_rsp_abort`` = 0 and FC_DONE
+script ends with END, ABORT = 1                 ``fc_rsp_abort`` = 1 and FC_ABORT
+script faults and releases the buses            ``fc_rsp_abort`` = 1, with SEQ_FAULT
+script faults and keeps the buses               no response. SEQ_FAULT tells software.
+=============================================== =============================================================
 
 Instructions
 ~~~~~~~~~~~~
 
 Bits [31:28] hold the opcode.
 
-======= ====== =====================================================================================
-Opcode  Name   Fields and action
-======= ====== =====================================================================================
-0       END    [0] ABORT. Ends the script. For a frequency change, ``fc_rsp_valid`` pulses with
-               ``fc_rsp_abort`` = ABORT and FC_DONE or FC_ABORT is raised.
-1       CMD    [27:24] command code, [23:22] channel mask, [21:20] rank mask, [19:18] swap mark
-               (0 none, 1 target, 2 origin), [17:15] bank, [14:9] MA, [7:0] OP. Issues the command
-               on every masked channel, each through that channel's timing checker, and waits until
-               it has issued on all of them. A swap mark makes the named set point active at the
-               edge at which the command appears on the PHY output of the last channel.
-2       WAIT   [23:0] cycles.
-3       POLL   [27:26] source (0 MRR result of ch0, 1 MRR result of ch1, 2 PHY status, 3 flags),
-               [25:18] mask, [17:10] value, [9:0] handler. Waits until (source & mask) = value, at
-               most ``TIMEOUT`` cycles, and otherwise jumps to the handler.
-4       PHY    [27:26] handshake (0 frequency change, 1 controller update, 2 PHY-update acknowledge),
-               [25:24] set point (0 target, 1 origin), [9:0] handler. Runs the whole handshake. Each
-               wait is limited to ``TIMEOUT`` cycles; on timeout the request is withdrawn and the
-               script jumps to the handler.
-5       WREG   [27:24] register (0 DRAM reset, value bit 0 drives ``dram_reset_n``; 1 PHY set point,
-               drives ``phy_init_freq``; 2 TIMEOUT; 3 SCRATCH0; 4 SCRATCH1), [23:0] value.
-6       BR     [27:24] condition, [23] negate, [9:0] target.
-7       CALL   [9:0] target. The return stack is four deep.
+======= ======= =====================================================================================
+Opcode  Name    Fields and action
+======= ======= =====================================================================================
+0       END     [0] ABORT. Ends the script and releases the buses and the refresh hold. ABORT = 1
+                raises FC_ABORT for every kind of event. A switch is answered as in `Events`_.
+1       CMD     [27:24] command code, [23:22] channel mask, [21:20] rank mask, [19:18] swap mark
+                (0 none, 1 target, 2 origin), [17:15] bank, [14:9] MA, [7:0] OP. Issues the command
+                on every masked channel, each through that channel's timing checker, and waits until
+                it has issued on all of them. The rank mask is ANDed with ``DEV.TWO_RANKS`` for rank
+                1. A swap mark makes the named set point active at the edge at which the command
+                appears on the PHY output of the last channel.
+2       WAIT    [23:0] count. Waits count + 1 cycles.
+3       POLL    [27:26] source (0 MRR result of ch0, 1 MRR result of ch1, 2 PHY status, 3 flags),
+                [25:18] mask, [17:10] value, [9:0] handler. Compares (source & mask) with value once
+                a cycle and goes on at the first match. After ``TIMEOUT`` + 1 cycles without a
+                match it jumps to the handler.
+4       PHY     [27:26] handshake (0 frequency change, 1 controller update, 2 PHY-update acknowledge),
+                [25:24] set point (0 target, 1 origin), [9:0] handler. Runs the whole handshake. Each
+                step waits at most ``TIMEOUT`` + 1 cycles. On a timeout the request is withdrawn and
+                the script jumps to the handler.
+5       WREG    [27:24] register (below), [23:0] value.
+6       BR      [27:24] condition, [23] negate, [9:0] target.
+7       CALL    [9:0] target. The return stack is four deep.
 8       RET
 9       QUIESCE Takes both command buses (below).
-10      RELEASE Gives both command buses back.
-11      DJNZ   [27:24] scratch register, [9:0] target. Decrements the register and jumps when the
-               result is not zero.
-12-15          illegal
-======= ====== =====================================================================================
+10      RELEASE Gives both command buses back and ends the refresh hold.
+11      DJNZ    [27:24] scratch register (3 or 4), [9:0] target. Decrements the register and jumps
+                when the result is not zero.
+12-15           illegal
+======= ======= =====================================================================================
+
+An instruction takes three cycles (fetch, decode and execute) plus the cycles it waits. WAIT waits as above,
+CMD until its command has issued on every masked channel, POLL until a match or its timeout, PHY until the
+handshake ends or times out, and QUIESCE until both grants. A BR, for example, takes three cycles and a WAIT
+of 0 takes four.
+
+=== ========== ======================================================================= ===========
+No. Register   Use                                                                     Reset
+=== ========== ======================================================================= ===========
+0   DRAM reset value bit 0 drives ``dram_reset_n``                                     0
+1   PHY SP     drives ``phy_init_freq``                                                0
+2   TIMEOUT    24-bit limit of POLL and of each PHY handshake step                     0xFFFFFF
+3   SCRATCH0   24-bit counter for DJNZ, kept from one script to the next               0
+4   SCRATCH1   as SCRATCH0                                                             0
+=== ========== ======================================================================= ===========
+
+A POLL on an MRR source compares byte 0 of that channel's ``SEQ_RESULT`` half. The result becomes valid when
+the data of a script MRR on that channel returns, and a script MRR on that channel makes it invalid from its
+issue until then, so a POLL placed after an MRR matches only on that MRR's value. An MRR with both ranks in
+its mask returns one result, taken as rank 0's. A script command other than SRX to a rank in self-refresh is
+not issued while the rank stays there, and the script waits, so scripts must leave such ranks out of the mask
+(see the SELF_REF condition).
 
 The PHY status of POLL is {``phy_phyupd_req``, ``phy_ctrlupd_ack``, ``phy_init_complete``} at bits 2 to 0.
-The flags of POLL are the branch conditions below at bits 1 to 7 (bit *n* is condition *n*).
+The flags of POLL are the branch conditions below at bits 1 to 7 (bit *n* is condition *n*). A POLL source
+and the branch conditions are sampled one cycle before they are used.
 
-========= ==== ==============================================================
-Condition Code Meaning
-========= ==== ==============================================================
-ALWAYS    0    always
-DEBT      1    a rank of either channel has refresh debt above zero
-SELF_REF  2    a rank is in self-refresh
-POLL_MATCH 3   the last POLL matched
-TARGET_SP0 4   the event's target set point is 0
-TARGET_SP1 5   the event's target set point is 1
-TARGET_SP2 6   the event's target set point is 2
-DERATE    7    derating is active on a channel
-========= ==== ==============================================================
+========== ==== ==============================================================
+Condition  Code Meaning
+========== ==== ==============================================================
+ALWAYS     0    always
+DEBT       1    a rank of either channel has refresh debt above zero
+SELF_REF   2    a rank is in self-refresh
+POLL_MATCH 3    the last POLL matched
+TARGET_SP0 4    the event's target set point is 0
+TARGET_SP1 5    the event's target set point is 1
+TARGET_SP2 6    the event's target set point is 2
+DERATE     7    derating is active on a channel
+========== ==== ==============================================================
 
 Quiesce and bus ownership
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From the dispatch of a frequency-change or PHY-update event the schedulers start no refresh, self-refresh
-entry or self-refresh exit of their own. QUIESCE waits until no tRFC or tXSR is running on either channel and
-then asks both schedulers to stop. Each stops starting traffic at once, lets issued data transfers and MRRs
-finish, wakes its ranks from power-down, and grants within 64 cycles. The sequencer owns both command buses
-from the second grant until RELEASE, and the AXI ports keep filling the queues meanwhile. A refresh issued by
-a script counts as payment of refresh debt.
+From the dispatch of a frequency-change or PHY-update event, and from a QUIESCE in a software-started
+script, the schedulers start no refresh, self-refresh entry or self-refresh exit of their own (the refresh
+hold). The hold is also kept while ``dram_reset_n`` is low, so no refresh reaches an uninitialized device.
+RELEASE, END and a fault that releases the buses end it.
+
+QUIESCE waits until no tRFC or tXSR is running on either channel and then asks both schedulers to stop. Each
+stops starting traffic at once, wakes its ranks from power-down and grants once its issued data transfers
+have finished: ``rddata_en`` + ``rdlat`` + 4 cycles after its last read-type command (RD, MRR or forward)
+and ``wrlat`` + 3 cycles after its last WR or MWR. Each grants within 64 cycles of the request. The
+sequencer owns both command buses from the second grant until RELEASE or END, and script commands are taken
+only while it owns them. The AXI ports keep filling the queues meanwhile. A refresh issued by a script counts
+as payment of refresh debt.
 
 A frequency switch blacks out traffic for at most the script's own cycles plus 64 cycles, counted from the
 QUIESCE request to the first traffic command after RELEASE.
@@ -443,27 +560,73 @@ QUIESCE request to the first traffic command after RELEASE.
 Faults
 ~~~~~~
 
-An illegal opcode, a stack overflow or underflow, or running past word 1023 stops the sequencer
-(``SEQ_HALTED``) and raises SEQ_FAULT. It releases the buses only if no swap mark has issued and no PHY
-handshake is open in the script. Otherwise it keeps them, because the active bank may not match the DRAM and
-the PHY, until a software start of a recovery script or reset.
+A fault stops the sequencer (``SEQ_HALTED``) and raises SEQ_FAULT. These are faults:
+
+============== ==========================================================================================
+Instruction    Fault when
+============== ==========================================================================================
+any            opcode 12 to 15, or a fetch past word 1023
+CMD            the script does not own the buses, command code 0 (NOP), empty channel mask, empty rank
+               mask after the ``DEV.TWO_RANKS`` rule, or swap mark 3
+PHY            handshake 3, or set point above 1
+WREG           register 5 or above
+BR             condition 8 or above
+CALL           four return addresses already on the stack
+RET            empty stack
+DJNZ           a register other than 3 or 4
+============== ==========================================================================================
+
+The sequencer releases the buses and the refresh hold at a fault only if no swap mark has issued since the
+last END and no PHY handshake is open. A handshake that timed out stays open until the PHY is back at rest.
+Otherwise it keeps them, because the active bank may not match the DRAM and the PHY, until a software start of
+a recovery script or reset. ``SEQ_HALTED`` stays set until the next script is dispatched.
 
 Refresh and power
 -----------------
 
-Each rank has a refresh interval timer (``refi`` in all-bank mode, ``refi_pb`` in per-bank mode) scaled by
-the MR4 table. Each expiry adds one unit of debt. A REFpb pays one unit. A REFab pays one unit in all-bank
-mode and eight in per-bank mode. Refresh is postponed while the rank is busy until the debt reaches
-``POSTPONE_MAX``, when it becomes forced, and is pulled in when the rank is idle down to ``-PULLIN_MAX``. In
-per-bank mode each bank is refreshed once per round of eight. If debt passes ``POSTPONE_MAX``, REF_OVERDUE is
-raised.
+Refresh, MR4 polling and power management start when ``CTRL.TRAFFIC_EN`` is first set after reset, so the
+initialization script has the device to itself. Clearing the bit later does not stop them.
 
-Each rank is polled with MRR of MR4 every ``MR4_INTERVAL`` x 16 cycles when the interval is not zero. In byte
-mode both dies answer and the code with the faster refresh counts. A rank with no request for ``PD_IDLE``
-cycles enters power-down and wakes when it is needed. After ``SR_IDLE`` x 16 idle cycles, or while its
-``SR_REQ`` bit is set, a rank pays its debt to zero, is precharged and enters self-refresh. Its timer stops.
-On exit it restarts from a full interval with a debt of one full refresh (one unit in all-bank mode, eight in
-per-bank mode), and MR4 is polled first when polling is on.
+Refresh
+~~~~~~~
+
+Each rank has a refresh interval timer (``refi`` in all-bank mode, ``refi_pb`` in per-bank mode) scaled by
+the MR4 table. A rate that shortens the interval cuts a running count to the new interval at once. Each expiry
+adds one unit of debt. A REFpb pays one unit, and a REFab pays one unit in all-bank mode. In per-bank mode a
+REFab pays up to eight units but never takes the debt below zero. Refresh is postponed while the rank is busy
+until the debt reaches ``POSTPONE_MAX``, when it becomes forced, and is pulled in when the whole rank is idle
+down to a debt of -``PULLIN_MAX``. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
+the debt above ``POSTPONE_MAX``.
+
+In per-bank mode each bank is refreshed once per round of eight. An owed REFpb that is not yet forced goes to
+a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,
+but never while a high-priority request is queued for the rank. A forced REFpb takes such a bank if there is
+one, else a bank without a queued high-priority request, else any bank not refreshed in this round. A REFab
+and a self-refresh exit start a new round.
+
+MR4 polling
+~~~~~~~~~~~
+
+Each rank is polled with MRR of MR4 every ``MR4_INTERVAL`` x 16 cycles when the interval is not zero. A poll
+is requested as unforced and becomes forced if it has not issued within one more interval. The new rate and
+derating take effect when the result returns. From the poll request until its result is taken, the channel's
+timing checker adds the derate adders, because the new code may call for derating. In byte mode both dies
+answer and the die whose table entry has the shorter interval counts. At equal scale the higher code counts.
+
+Power-down and self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rank with no queued request for ``PD_IDLE`` cycles enters power-down, and from then on power-down entry goes
+ahead of refresh that is not forced. In power-down, refresh is postponed until the debt reaches
+``POSTPONE_MAX``, and the rank is then woken to refresh. A queued request, a due MR4 poll or a self-refresh
+entry also wakes it.
+
+A rank with no queued request enters self-refresh after ``SR_IDLE`` x 16 idle cycles, or while its ``SR_REQ``
+bit is set. It first pays its debt to zero and is precharged. While ``SR_REQ`` is set the rank stays in
+self-refresh even with requests queued, and they wait until the bit is cleared. A rank that entered on the
+idle timer leaves when a request arrives. In self-refresh the rank's interval timer stops. On exit it restarts
+from a full interval with a debt of one full refresh (one unit in all-bank mode, eight in per-bank mode), and
+MR4 is polled first, as a forced poll, when polling is on.
 
 Errors and interrupts
 ---------------------
@@ -472,16 +635,18 @@ Errors and interrupts
 Case                                                                Outcome
 =================================================================== ================================================
 AXI address beyond capacity                                         DECERR, no DRAM access, order kept
-AXI FIXED burst                                                     SLVERR, no DRAM access, order kept
-APB access to an unmapped or read-only register                     PSLVERR, no effect
+AXI burst of a kind that is not supported (see `Bursts`_)           SLVERR, no DRAM access, order kept
+APB access to an unmapped or unaligned address, APB write to a      PSLVERR, no effect
+read-only register
 APB write to the active timing bank while traffic is enabled        PSLVERR, no effect
 microcode access or inactive-bank write without hold or while       PSLVERR, no effect
 the sequencer runs
 POLL or PHY handshake timeout                                       request withdrawn, jump to the handler
-illegal instruction, stack fault, end of RAM                        sequencer halts, SEQ_FAULT
-MR4 code whose table entry has OVERTEMP                             OVERTEMP, that entry's refresh rate
+fault (see `Faults`_)                                               sequencer halts, SEQ_FAULT
+MR4 result whose table entry has OVERTEMP                           OVERTEMP, that entry's refresh rate
 refresh debt past its limit                                         REF_OVERDUE, refresh forced
-frequency change completed or aborted                               FC_DONE or FC_ABORT, ``fc_rsp_valid``
+frequency change answered                                           FC_DONE or FC_ABORT and ``fc_rsp_valid`` as in
+                                                                    `Events`_
 =================================================================== ================================================
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing one. ``irq`` is high while any status bit

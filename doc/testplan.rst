@@ -56,21 +56,21 @@ derate      1     1     1     each adder
 Targets
 -------
 
-================================================ ========================================== =============
-Target                                           How it is measured                         Limit
-================================================ ========================================== =============
-AXI AR to ACT                                    cycles from the AR handshake to the ACT on  4
+================================================ ============================================ =============
+Target                                           How it is measured                           Limit
+================================================ ============================================ =============
+AXI AR to ACT                                    cycles from the AR handshake to the ACT on   4
                                                  the PHY, idle controller, precharged bank
-PHY read data to R                               cycles from ``phy_rddata_valid`` to the     3
+PHY read data to R                               cycles from ``phy_rddata_valid`` to the      3
                                                  first ``s_axi_rvalid`` of that data
-high-priority read latency                       AR handshake to last R beat, against the    unloaded +
-                                                 same read on an idle controller, per-bank   tRC + tRFCpb
-                                                 refresh, worst best-effort loads            + 16
-frequency switch blackout                        QUIESCE request to the first traffic        script + 64
+high-priority read latency                       AR handshake to last R beat, against the     unloaded +
+                                                 same read on an idle controller, per-bank    tRC + tRFCpb
+                                                 refresh, worst best-effort loads             + 16
+frequency switch blackout                        QUIESCE request to the first traffic         script + 64
                                                  command after RELEASE
-data-bus use                                     2 KB sequential reads from all three ports, 85 %
+data-bus use                                     2 KB sequential reads from all three ports,  85 %
                                                  data cycles over cycles, refresh excluded
-================================================ ========================================== =============
+================================================ ============================================ =============
 
 Each measured figure is printed by its test as ``FIGURE name value limit PASS|FAIL``, and the README gives it
 with the make target that measured it.
@@ -86,7 +86,20 @@ Cover points
 * refresh: postpone to the limit, pull-in, per-bank round, forced refresh, MR4 code change, derate on and off
 * power-down entry and exit, self-refresh entry at non-zero debt and exit
 * switch to each set point from each other, abort by timeout, fault after the swap
-* every PSLVERR case, every interrupt raised and cleared
+* every PSLVERR case (unaligned address and refused ``UC_DATA`` read included), every interrupt raised and
+  cleared
+* every SLVERR and DECERR case, both at once, and an INCR burst that crosses a 4 KB boundary
+* a read entering in the cycle in which a write of its chunk issues, several reads forwarded from one write,
+  a superseded write issuing after the write that superseded it entered
+* every response case of a frequency change, from the request port and from ``SEQ_CTRL.FC_REQ``
+* every illegal-instruction case, several events pending at once, a second ``START`` or ``FC_REQ`` merged
+* a POLL on an MRR source before and after the script's own MRR, a PHY-update acknowledge with the request
+  already low
+* timing banks at their limits: ``rddata_en`` + ``rdlat`` = 30, ``wrlat`` and ``rddata_en`` of 0 and 1,
+  ``ccd`` = 2
+* a REFab in per-bank mode at debt below eight, debt outside -8 to +7, a forced MR4 poll, refresh postponed
+  in power-down until the limit
+* ``SR_REQ`` set with requests queued, and self-refresh exit in the middle of a per-bank round
 
 Corner cases
 ------------
@@ -96,6 +109,8 @@ Corner cases
 * a same-address write then read is queued during quiesce
 * a PHY handshake times out, forcing a clean abort to the old set point
 * reset arrives under traffic, and a transfer is offered in the first cycle after reset
+* a switch faults with the buses kept while another switch request waits, and a recovery script runs
+* ``TRAFFIC_EN`` is cleared to rewrite the active timing bank while refresh and polling go on
 * the cases of the design review table
 
 Known issues

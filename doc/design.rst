@@ -1,0 +1,186 @@
+Fernley-DMC design
+==================
+
+The controller is built around the 32-byte chunk, the data of one BL16 burst on one 16-bit channel. Every AXI
+burst is split into chunks at the front end, every queue entry, reorder slot and write-buffer entry holds one
+chunk, and every CAS moves one chunk in two controller cycles. One controller cycle carries at most one
+command per channel, so a channel at full bandwidth issues a CAS every second cycle and has the cycles in
+between for ACT, PRE and refresh.
+
+Units
+-----
+
+================== ========= ==========================================================================
+Unit               Instances Contents
+================== ========= ==========================================================================
+``fly_axi_fe``     3         AR and AW tables, per-ID order, class lanes and splitters, slot free lists,
+                             R beat assembly and R order, W beat mapping, B queue
+``fly_addr_map``   3         chunk address to channel, rank, bank, row and column, capacity check
+``fly_cmd_queue``  2         insert arbitration, read and write entries, hazard checks, dependency bits,
+                             age matrices, promotion
+``fly_sched``      2         eligibility and pick stages, bank table, timing checker, read/write turns,
+                             refresh and sequencer command paths, quiesce
+``fly_refresh``    2         refresh timers and debt, MR4 polling and derating, power-down, self-refresh
+``fly_datapath``   1         write buffers, write-data alignment, read return and tag FIFOs, forward copy,
+                             MRR capture, reorder buffers
+``fly_seq``        1         microcode RAM, event queue, instruction execution, handshakes, set-point swap
+``fly_regs``       1         APB slave, configuration, three timing banks and the registered active bank,
+                             microcode load port, status and interrupts
+================== ========= ==========================================================================
+
+The units are joined by SystemVerilog interfaces with modports, all declared in ``rtl/``. A producer with
+several consumers drives one interface instance per producer, and a consumer that listens to several producers
+takes an array of them. The front ends, for example, each drive one ``fly_chunk_if``, and each channel queue
+takes all three and answers on its own ``fly_grant_if``.
+
+Read path
+---------
+
+An AR handshake writes the AR table and, when the lane of its class is free and a reorder slot is free for
+the first chunk's channel, forms the first chunk from the AR payload in the same cycle. The chunk register
+then holds the mapped address and the slot. The channel queue grants one read chunk per cycle, high-priority
+lanes first and then round robin, and writes the entry at the next edge while its hazard check runs. The
+scheduler's eligibility stage registers the entry's next command, and its pick stage registers the ACT on the
+PHY command output. An AR therefore reaches the PHY as an ACT four edges after its handshake when the bank is
+precharged and nothing older competes.
+
+Read data returns in command order on each channel. The data path keeps one tag FIFO of 16 entries per
+channel, pushed at the issue of every RD, MRR and forward, and pairs each returning data word with the tag at
+its head. Because the PHY's read latency is fixed within a set point, each tag carries the cycle in which its
+data is due, and a forward at the head copies its data from the write buffer in exactly those cycles. The
+data passes the data path's input register (one edge) and then takes two edges in the front end, which writes
+it to its reorder slot and, when it is the chunk due next on R, bypasses the slot into the R register. R
+therefore carries the first beat three edges after the PHY's data. An MRR tag sends the first data word's
+bytes 0 and 1 to the sequencer or to the refresh unit instead.
+
+Each port's reorder buffer has 16 slots per channel, six of them kept for the high-priority class. The
+high-priority lane takes the lowest free slot and the best-effort lane the highest. Slots are taken in split
+order, and because the oldest transaction of each ID always holds the slots for its next chunks, the buffers
+cannot deadlock. A slot is released once the last beat of its chunk is in the R register and both halves of
+its data have been stored, so a late half can never land in a slot that has a new owner. The front end
+sends R beats in per-ID order, changes ID only at chunk boundaries, and prefers high-priority chunks, with
+round robin among the others.
+
+The read class of a queue entry is the class of the lane it came from. Six of the 32 read entries of a
+channel queue are kept for high-priority reads, so best-effort reads may hold at most 26. That limit counts
+entries by the class they entered with, and a promoted entry still counts as best effort. The queue's entry
+counts drop an issued entry one cycle late, which keeps the scheduler's issue off the counters' adders and
+errs on the full side for that cycle.
+
+Write path
+----------
+
+AW requests enter a 16-entry AW table. W beats are taken in AW order and mapped to their channel, chunk and
+half, with beats counted from ``awlen``. Each channel queue grants one W beat per cycle over the three ports.
+The first granted beat of a chunk allocates a write entry, whose index is also its write-buffer index, and
+later beats of the chunk fill it. The entry enters the write queue in the cycle after its last beat. Each port
+returns B from the head of a queue kept in AW order, once the burst's last beat has been granted.
+
+The write buffer keeps, per entry, whether write data is still to go to the PHY and how many forward copies
+are still to be made. The data path learns of an issue on the cycle in which the command is on the PHY
+output, so these pending marks rise two cycles after the queue's issue strobe. The queue therefore trusts an
+entry's pending state only from the second cycle after its issue, and holds the source of a forward for one
+cycle after the forward issues.
+
+Hazards
+-------
+
+The hazard check compares rank, bank, row and column of an entering chunk with every live entry of its
+channel in parallel. A read that finds an unissued write to its chunk is forwarded from it when all 32
+strobes are set, and otherwise waits on it. A write waits for unissued reads of its chunk that read the DRAM,
+and for an older unissued write. A new write supersedes older writes of its chunk, which from then on take no
+new forward. Dependencies are bit vectors per entry, cleared by the issue broadcast of the entry waited on,
+and the check counts an issue or free in its own cycle as already done. A read that enters in the cycle in
+which the write of its chunk issues therefore neither waits nor forwards, and its RD follows the WR.
+
+Writes are never merged. A superseded write still issues in order, and it keeps its buffer data only for the
+forwards that matched it before it was superseded. A read can be forwarded from a write that has not issued
+yet, and several reads can be forwarded from one write entry. A write entry is freed once it has issued, its
+data has gone to the PHY, no forward copy from it is outstanding and no read entry is marked to forward from
+it, all as registered at the start of the cycle. It is never freed in a cycle in which a new forward matches
+it.
+
+Scheduler
+---------
+
+The eligibility stage holds per entry the state of its bank (row hit, closed or conflict) and whether its next
+command meets every timer. The pick stage selects one command per cycle by the fixed priority below, choosing
+the oldest candidate of a class through the queue's age matrix. An entry issued in one cycle is masked in the
+next, because the eligibility stage has not yet seen the issue.
+
+===== =========================================================================================================
+Order Candidate
+===== =========================================================================================================
+1     while the sequencer owns the bus, the sequencer's command and nothing else
+2     an urgent refresh-unit request: forced refresh, forced MR4 poll, PDX or SRX
+3     during a quiesce drain, the PDX that wakes a rank
+4     the oldest high-priority read, then the oldest promoted write, unless an age escape is running
+5     the oldest over-age read (over-age writes first during a write turn), then the oldest over-age write
+6     during an age escape, the high-priority classes of step 4
+7     row hits of the current turn (reads or writes), forwards counting as read hits
+8     ACT and PRE of the current turn
+9     an unforced refresh-unit request
+10    the PRE of a bank left open for ``IDLE_CLOSE`` cycles
+===== =========================================================================================================
+
+The pick stage also masks candidates by these rules:
+
+* While a high-priority entry needs an ACT on a rank, best-effort ACTs to that rank wait, and while it needs a
+  PRE, best-effort CAS to its bank wait.
+* While a high-priority or over-age CAS waits, best-effort CAS to the other rank wait, because each of them
+  would restart tRTRS.
+* A best-effort CAS waits while an over-age entry waits on its bank.
+* A PRE waits while unblocked high-priority row hits remain on its bank.
+* A best-effort PRE waits while row hits of the current turn remain on its bank.
+* A forced refresh holds new ACTs and CAS off the banks it needs.
+
+Read and write turns count only unblocked entries. A write turn starts when a promoted write is ready, which
+goes ahead of high-priority reads because a high-priority read waits on it, or when no urgent read is ready
+and an over-age write is ready, the write count reaches ``WR_HI`` or no read is ready. It ends when no write is
+ready or, with no promoted write ready, when a high-priority read is ready, or when no over-age write is ready
+and either an over-age read is ready or the write count is at or below ``WR_LO`` with reads ready. After 16
+high-priority CAS in a row while an unblocked over-age entry waits, an age escape lets over-age entries go
+ahead of high-priority CAS until a best-effort CAS issues or no unblocked over-age entry is left.
+
+Every command, whether from traffic, the refresh unit or the sequencer, passes one timing checker with
+counters per bank, per rank and per channel, loaded from the active timing bank with the derate adders added
+while derating is active. A counter is loaded one edge after its command reaches the PHY, so each limit is
+stored as one less than the programmed value, and eligibility looks at the edge after next. ``rtrs`` is kept
+as a limit of its own, and the checker takes the larger of it and ``ccd`` or ``rtw``. A forward loads only the
+channel's read-return counter, with ``ccd``.
+
+A quiesce request stops new traffic at once. The scheduler wakes its ranks from power-down and grants when no
+command is on its output and its transfer counter has expired, ``rddata_en`` + ``rdlat`` + 4 cycles after the
+last read-type command and ``wrlat`` + 3 after the last write. It takes sequencer commands only while it
+grants, and a sequencer command must be legal on every rank of its mask. An MRR with several ranks in its mask
+is tagged with the lowest one.
+
+Refresh and power
+-----------------
+
+Each rank has its own refresh timer, debt counter, MR4 poll timer and idle counter, and offers at most one
+request to the scheduler at a time. The debt is held as a 6-bit signed count that saturates at 15, and the
+registers show it saturated to four bits. Per-bank mode keeps one bit per bank for the current round. The
+bank of an unforced REFpb is the lowest bank not yet refreshed that has no queued request and no
+high-priority request, and a forced REFpb falls back to a bank without a high-priority request and then to any
+bank of the round.
+
+The device may report a hotter MR4 code at any poll, and the scheduler cannot know it before the data is back.
+The refresh unit therefore asks for derating from the poll request until the result has been taken. In byte
+mode both dies' codes are looked up in the MR4 table in parallel and the entry with the shorter interval is
+taken.
+
+Sequencer and set points
+------------------------
+
+The sequencer fetches one instruction per cycle from its single-port microcode RAM, in three states (fetch,
+decode and execute) and a wait state for instructions that wait. POLL sources and branch conditions are
+registered one cycle ahead of their use, off the compare path. Scripts take the command buses through the
+quiesce handshake and give them back with RELEASE or END. A swap-marked command changes the active set point
+at the edge at which it reaches the PHY, and the registers load the new timing bank into the registered active
+copy at the same edge. Nothing else changes the active set point, so a timing bank write never changes the
+timing of a running set point.
+
+The refresh hold rises at the dispatch of a switch or PHY-update event and at a QUIESCE, and it is also held
+while ``dram_reset_n`` is low. Because a refresh picked in the cycle in which the hold rises still issues, the
+quiesce request waits two cycles after the hold before it trusts the channels' tRFC and tXSR status.
