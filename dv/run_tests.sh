@@ -21,6 +21,8 @@ if [ -f dv/unit/list.txt ]; then
     echo "$name $seed $flist $top ${args:-}" >> "$rows"
   done
 fi
+# xargs joins a line that ends in a blank to the next one
+sed -i 's/[[:space:]]*$//' "$rows"
 if [ ! -s "$rows" ]; then
   echo "no tests listed"
   exit 1

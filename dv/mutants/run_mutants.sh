@@ -4,19 +4,14 @@ set -u
 build=${BUILD:-build}
 jobs=${JOBS:-4}
 sim=${SIM_CMD:?SIM_CMD is not set}
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 root=$(pwd)
 out="$root/$build/mutants"
 mkdir -p "$out"
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 
-run_row() {
-  local id=$1 file=$2 line=$3 test=$4
-  local dir="$out/$id"
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$dir/"
-  python3 "$root/dv/mutants/apply_mutant.py" "$root/dv/mutants/mutants.tsv" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
+run_one_test() {
+  local dir=$1 test=$2
   local name seed flist top args row
   row=$(grep -h "^$test " "$root/dv/tests/list.txt" 2>/dev/null | head -n 1)
   if [ -n "$row" ]; then
@@ -27,20 +22,41 @@ run_row() {
     row=$(grep -h "^$test " "$root/dv/unit/list.txt" 2>/dev/null | head -n 1)
     read -r name flist top seed args <<< "$row"
   fi
-  [ -n "${name:-}" ] || { echo "NOTEST $id $test"; return; }
-  (cd "$dir" && timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$name" $args > run.log 2>&1)
+  [ -n "${name:-}" ] || { echo "NOTEST"; return; }
+  local log="$dir/$test.log"
+  (cd "$dir" && timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$name" $args > "$log" 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then
-    echo "TIMEOUT $id"
-  elif grep -qiE "syntax|elaborat|compile error|build failed" "$dir/run.log" && ! grep -q "TEST $name" "$dir/run.log"; then
-    echo "BUILDERR $id"
-  elif [ $rc -ne 0 ] || ! grep -q "TEST $name PASSED" "$dir/run.log"; then
-    echo "KILLED $id"
+    echo "TIMEOUT"
+  elif [ $rc -ne 0 ] && grep -qE '^[^ ]+:[0-9]+: error:' "$log"; then
+    echo "BUILDERR"
+  elif [ $rc -ne 0 ] || ! grep -q "TEST $name PASSED" "$log"; then
+    echo "KILLED"
   else
-    echo "SURVIVED $id"
+    echo "SURVIVED"
   fi
 }
-export -f run_row
+
+# a row names one test or several joined by commas; any failing one kills the mutant
+run_row() {
+  local id=$1 tests=$4
+  local dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$dir/"
+  python3 "$root/dv/mutants/apply_mutant.py" "$root/$table" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
+  local verdict=SURVIVED test result
+  for test in ${tests//,/ }; do
+    result=$(run_one_test "$dir" "$test")
+    case $result in
+      KILLED) verdict="KILLED"; break ;;
+      SURVIVED) ;;
+      *) verdict="$result"; break ;;
+    esac
+  done
+  echo "$verdict $id"
+}
+export -f run_row run_one_test
 export sim out root
 
 tail -n +2 "$table" | awk -F'\t' '{ print $1, $2, $3, $7 }' \
