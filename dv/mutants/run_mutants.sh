@@ -57,7 +57,7 @@ run_row() {
   echo "$verdict $id"
 }
 export -f run_row run_one_test
-export sim out root
+export sim out root table
 
 tail -n +2 "$table" | awk -F'\t' '{ print $1, $2, $3, $7 }' \
   | xargs -P "$jobs" -L 1 bash -c 'run_row "$@"' _ | sort > "$out/results.txt"
