@@ -277,10 +277,10 @@ Offset     Name            Access Fields (reset value)
 0x004      DEV             rw     [0] TWO_RANKS (0), [1] BYTE_MODE (0), [2] REF_PER_BANK (0), [12:8] ROW_BITS (16)
 0x008      CAPACITY        rw     [14:0] capacity in MiB (0x0800)
 0x010      MAP0            rw     COL0 to COL5 (1, 2, 3, 4, 5, 6)
-0x014      MAP1            rw     ROW0 to ROW5 (11 to 16)
-0x018      MAP2            rw     ROW6 to ROW11 (17 to 22)
-0x01c      MAP3            rw     ROW12 to ROW17 (23 to 28)
-0x020      MAP4            rw     BANK0, BANK1, BANK2, RANK, CH (7, 8, 9, 10, 0)
+0x014      MAP1            rw     ROW0 to ROW5 (10 to 15)
+0x018      MAP2            rw     ROW6 to ROW11 (16 to 21)
+0x01c      MAP3            rw     ROW12 to ROW17 (22 to 25, 27, 28)
+0x020      MAP4            rw     BANK0, BANK1, BANK2, RANK, CH (7, 8, 9, 26, 0)
 0x024      BANK_XOR        rw     per bank bit *b*: [8b+4:8b] row bit, [8b+7] enable (0)
 0x030      SCHED0          rw     [9:0] AGE_CAP cycles (256), [20:16] WR_HI (12), [28:24] WR_LO (4)
 0x034      SCHED1          rw     [9:0] IDLE_CLOSE cycles, 0 never (64), [19:16] QOS_THR (12)

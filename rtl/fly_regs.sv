@@ -25,17 +25,21 @@ module fly_regs
   localparam int WRQ_CNT_W = WRQ_IDX_W + 1;
   localparam logic [APB_ADDR_W-1:0] TBANK_END = REG_TBANK0 + APB_ADDR_W'(NUM_SP) * REG_TBANK_STEP;
 
-  // reset map: COL0..5 = 1..6, ROW0..17 = 11..28, BANK0..2 = 7..9, RANK = 10, CH = 0
+  // reset map: COL0..5 = 1..6, BANK0..2 = 7..9, ROW0..15 = 10..25, RANK = 26, ROW16..17 = 27..28,
+  // CH = 0. The rank bit sits above the 16 row bits of the reset ROW_BITS, so every chunk below a
+  // capacity of 2 GiB (one rank) or 4 GiB (two ranks) has its own place.
   function automatic logic [MAP_SEL_W-1:0] map_reset(int field);
     logic [MAP_SEL_W-1:0] source;
     if (field < MAP_ROW0) begin
       source = MAP_SEL_W'(field + 1);
+    end else if (field < MAP_ROW0 + 16) begin
+      source = MAP_SEL_W'(field + 4);
     end else if (field < MAP_BANK0) begin
       source = MAP_SEL_W'(field + 5);
     end else if (field < MAP_RANK) begin
       source = MAP_SEL_W'(field - 17);
     end else if (field == MAP_RANK) begin
-      source = MAP_SEL_W'(10);
+      source = MAP_SEL_W'(26);
     end else begin
       source = '0;
     end

@@ -163,9 +163,9 @@ package fly_tb_pkg;
 
   function automatic void map_cfg_reset();
     for (int k = 0; k < COL_W; k++) map_cfg.map_sel[MAP_COL0+k] = MAP_SEL_W'(1 + k);
-    for (int k = 0; k < ROW_W; k++) map_cfg.map_sel[MAP_ROW0+k] = MAP_SEL_W'(11 + k);
+    for (int k = 0; k < ROW_W; k++) map_cfg.map_sel[MAP_ROW0+k] = MAP_SEL_W'(k < 16 ? 10 + k : 11 + k);
     for (int k = 0; k < BANK_W; k++) map_cfg.map_sel[MAP_BANK0+k] = MAP_SEL_W'(7 + k);
-    map_cfg.map_sel[MAP_RANK] = MAP_SEL_W'(10);
+    map_cfg.map_sel[MAP_RANK] = MAP_SEL_W'(26);
     map_cfg.map_sel[MAP_CH] = MAP_SEL_W'(0);
     map_cfg.xor_en = '0;
     map_cfg.xor_row = '0;
