@@ -77,7 +77,8 @@ APB4 slave
 ``prdata[31:0]``, ``pready``, ``pslverr``. ``pstrb`` and ``pprot`` are ignored (every write writes the whole
 word). An access whose ``paddr[1:0]`` is not zero gets PSLVERR. Every access completes in its first access
 cycle except a read of ``UC_DATA``, which takes one wait state. A refused ``UC_DATA`` read takes the wait state
-too and gets PSLVERR in its second access cycle.
+too and gets PSLVERR in its second access cycle. ``prdata`` is zero in every cycle except the completing cycle of
+a read that gets no PSLVERR.
 
 Frequency-change request port and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

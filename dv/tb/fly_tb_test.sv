@@ -105,6 +105,13 @@ module fly_tb_test
     end
   end
 
+  // read data outside an accepted read
+  always @(posedge clk) begin
+    if (rst_n && !(psel && penable && pready && !pwrite && !pslverr) && prdata !== '0) begin
+      tb_error($sformatf("prdata %h outside the completing cycle of an accepted read", prdata));
+    end
+  end
+
   task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
     logic [31:0] unused;
     bit err;
