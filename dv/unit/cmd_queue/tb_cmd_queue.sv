@@ -122,6 +122,10 @@ module tb_cmd_queue;
   int force_rd_idx;
   int force_wr_idx;
 
+  // pending cycles of the next write buffer holds, random when negative
+  int pend_write;
+  int pend_forward;
+
   // front end model
   lane_req_t lane[NUM_PORTS][NUM_LANES];
   wr_beat_t fe_beats[NUM_PORTS][$];
@@ -682,6 +686,10 @@ module tb_cmd_queue;
     end
   endfunction
 
+  function automatic int pend_cycles(int fixed);
+    return (fixed >= 0) ? fixed : 2 + pick(8);
+  endfunction
+
   task automatic apply_issues();
     int delay;
     late_rd_drop    = 1'b0;
@@ -714,7 +722,7 @@ module tb_cmd_queue;
                  ));
           end
           seen  = buf_data[e];
-          delay = 2 + pick(8);
+          delay = pend_cycles(pend_forward);
           hold_buffer(e, delay);
         end else begin
           seen = phys_of(r.addr);
@@ -769,7 +777,7 @@ module tb_cmd_queue;
         writes[id].state = W_ISSUED;
         wr_order.delete(pos);
         late_wr_drop = 1'b1;
-        delay = 2 + pick(8);
+        delay = pend_cycles(pend_write);
         hold_buffer(e, delay);
       end
     end
@@ -1344,6 +1352,161 @@ module tb_cmd_queue;
     drain();
   endtask
 
+  // chunks apart from the pool and from each other
+  function automatic dram_addr_t spare_addr(int n);
+    dram_addr_t a;
+    a.rank = RANK_W'(n % 2);
+    a.bank = BANK_W'(n % NUM_BANKS);
+    a.row  = ROW_W'(n) | (ROW_W'(1) << (ROW_W - 1));
+    a.col  = COL_W'(n);
+    return a;
+  endfunction
+
+  // The entry may be freed from the second cycle after its write issues, in a cycle with
+  // pending low, and not in the cycle after a forward from it issues. A first beat takes it
+  // in the cycle after the free.
+  function automatic int free_grant_cycle(int issue, int write_pend, int fwd_issue, int fwd_pend);
+    int free;
+    bit pend;
+    free = issue + 2;
+    if (fwd_issue >= 0 && free < fwd_issue + 2) begin
+      free = fwd_issue + 2;
+    end
+    do begin
+      pend = free >= issue + 2 && free < issue + 2 + write_pend;
+      if (fwd_issue >= 0 && free >= fwd_issue + 2 && free < fwd_issue + 2 + fwd_pend) begin
+        pend = 1'b1;
+      end
+      if (pend) begin
+        free++;
+      end
+    end while (pend);
+    return free + 1;
+  endfunction
+
+  // A queued write issues while a first beat waits in a full queue, and a read can issue a
+  // given number of cycles after it. The write buffer model raises pending two cycles after
+  // each issue, for the given number of cycles.
+  task automatic free_case(string what, int victim, int write_pend, int read_key, int read_offset,
+                           int fwd_pend, ref int spare);
+    int waiting;
+    int e;
+    int issue;
+    int read_at;
+    int fwd_issue;
+    int expected;
+    int granted;
+    e = writes[victim].entry;
+    expect_that(wr_order.size() == WRQ_DEPTH && writes[victim].state == W_QUEUED, $sformatf(
+                "free timing, %s: queue not full", what));
+    waiting = put_write(2, spare_addr(spare++), KIND_FULL);
+    step();
+    expect_that(writes[waiting].entry < 0, $sformatf(
+                "free timing, %s: first beat granted in a full queue", what));
+
+    pend_write   = write_pend;
+    pend_forward = fwd_pend;
+    issue        = cycle;
+    force_wr_idx = e;
+    step();
+
+    read_at   = (read_key >= 0) ? issue + read_offset : -1;
+    fwd_issue = -1;
+    if (read_key >= 0 && reads[read_key].expect_fwd && reads[read_key].expect_src == victim) begin
+      fwd_issue = read_at;
+    end
+    expected = free_grant_cycle(issue, write_pend, fwd_issue, fwd_pend);
+    granted  = -1;
+    while (granted < 0 && cycle <= expected + 8) begin
+      if (cycle == read_at) begin
+        force_rd_idx = reads[read_key].idx;
+      end
+      step();
+      if (writes[waiting].entry >= 0) begin
+        granted = cycle - 1;
+      end
+    end
+    if (read_at >= 0 && read_at < granted) begin
+      expect_that(!reads.exists(read_key), $sformatf("free timing, %s: read did not issue", what));
+    end
+
+    $display("free timing, %s: write issued in cycle %0d, read in %0d, entry %0d granted in %0d",
+             what, issue, read_at, e, granted);
+    if (granted != expected) begin
+      fail($sformatf(
+           "free timing, %s: entry %0d granted in cycle %0d, expected %0d (issue + %0d)",
+           what,
+           e,
+           granted,
+           expected,
+           expected - issue
+           ));
+    end else begin
+      expect_that(
+          writes[waiting].entry == e, $sformatf(
+          "free timing, %s: first beat took entry %0d, not %0d", what, writes[waiting].entry, e));
+    end
+    wait_write_queued(waiting);
+    pend_write   = -1;
+    pend_forward = -1;
+  endtask
+
+  // one entry at a time is freed and retaken while the queue stays full
+  task automatic test_free_timing();
+    int filler[WRQ_DEPTH];
+    int spare;
+    int r;
+    manual();
+    spare = 0;
+    for (int n = 0; n < WRQ_DEPTH; n++) begin
+      filler[n] = put_write(n % NUM_PORTS, spare_addr(spare++), KIND_FULL);
+    end
+    for (int n = 0; n < WRQ_DEPTH; n++) begin
+      wait_write_queued(filler[n]);
+    end
+
+    // no read activity
+    free_case("no read, shortest pending", filler[0], 1, -1, 0, 0, spare);
+    free_case("no read", filler[1], 3, -1, 0, 0, spare);
+
+    // unrelated reads around the free
+    for (int n = 0; n < 3; n++) begin
+      int write_pend;
+      int offset;
+      string what;
+      write_pend = (n == 2) ? 1 : 2;
+      offset = (n == 1) ? write_pend + 2 : write_pend + 1;
+      what = (n == 1) ? "unrelated read in the free cycle" :
+          "unrelated read in the cycle before the free";
+      void'(put_read(0, LANE_BE, spare_addr(spare++)));
+      r = key_of(0, LANE_BE);
+      wait_read_queued(r);
+      expect_that(!reads[r].expect_fwd && !reads[r].expect_blocked,
+                  "free timing: unrelated read waits or forwards");
+      free_case(what, filler[2+n], write_pend, r, offset, 0, spare);
+    end
+
+    // forward sources
+    for (int n = 0; n < 4; n++) begin
+      int write_pend;
+      int offset;
+      int fwd_pend;
+      int victim;
+      victim     = filler[5+n];
+      write_pend = (n == 2) ? 4 : (n == 3) ? 1 : 2;
+      offset     = (n == 2) ? 3 : (n == 3) ? 1 : 6;
+      fwd_pend   = (n == 1) ? 3 : (n == 2) ? 2 : 1;
+      void'(put_read(1, LANE_HP, writes[victim].addr));
+      r = key_of(1, LANE_HP);
+      wait_read_queued(r);
+      expect_that(reads[r].expect_fwd && reads[r].expect_src == victim,
+                  "free timing: read does not forward from its source");
+      free_case($sformatf("forward source, forward pending %0d", fwd_pend), victim, write_pend, r,
+                offset, fwd_pend, spare);
+    end
+    drain();
+  endtask
+
   task automatic random_traffic(int cycles);
     auto_reads    = 1'b1;
     auto_writes   = 1'b1;
@@ -1400,6 +1563,8 @@ module tb_cmd_queue;
     next_seq = 0;
     force_rd_idx = -1;
     force_wr_idx = -1;
+    pend_write = -1;
+    pend_forward = -1;
     manual();
     read_rate = 50;
     write_rate = 50;
@@ -1426,6 +1591,7 @@ module tb_cmd_queue;
       "reserve": test_reserve();
       "promote": test_promote();
       "reset": test_reset();
+      "free_timing": test_free_timing();
       "random": begin
         random_traffic(6000);
         drain();
