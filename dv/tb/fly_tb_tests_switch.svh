@@ -638,7 +638,14 @@ task automatic test_modes();
   reg_write(REG_DEV, {19'd0, 5'd16, 5'd0, 1'(per_bank), 1'(byte_mode), 1'(ranks == 2)});
   dev_cfg.byte_mode = 1'(byte_mode);
   dev_cfg.ref_per_bank = 1'(per_bank);
-  if (ranks == 2) reg_write(REG_CAPACITY, 32'h0000_1000);
+  if (ranks == 2) begin
+    // rank on address bit 15, rows above it, so a short run reaches both ranks
+    reg_write(REG_CAPACITY, 32'h0000_1000);
+    reg_write(REG_MAP1, {2'd0, 5'd16, 5'd15, 5'd14, 5'd13, 5'd12, 5'd11});
+    reg_write(REG_MAP2, {2'd0, 5'd22, 5'd21, 5'd20, 5'd19, 5'd18, 5'd17});
+    reg_write(REG_MAP3, {2'd0, 5'd28, 5'd27, 5'd26, 5'd25, 5'd24, 5'd23});
+    reg_write(REG_MAP4, {7'd0, 5'd0, 5'd10, 5'd9, 5'd8, 5'd7});
+  end
   bring_up(0);
   reg_write(REG_REF, 32'h0008_0028);
   reg_write(REG_CTRL, 32'h1);
