@@ -142,7 +142,7 @@ module fly_regs
   assign uc_data_sel   = (paddr == REG_UC_DATA);
   assign uc_read_first = access && !pwrite && uc_data_sel && !uc_wait_q;
   assign rd_data_phase = access && !pwrite && uc_data_sel && uc_wait_q;
-  assign done          = access && !uc_read_first;
+  assign done          = access && !uc_read_first && rst_n;
   assign wr            = done && pwrite && !error;
   assign uc_allowed    = cfg_hold_q && seq.idle;
 
