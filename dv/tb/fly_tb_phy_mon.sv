@@ -77,6 +77,7 @@ module fly_tb_phy_mon
                 refresh_until[ch] = cycle + tim_bank[active_sp].rfc_ab;
               end
             end
+            CMD_SRX: srx_cycle[ch] = cycle;
             CMD_REFPB: begin
               refpb_cycle = cycle;
               if (cycle + tim_bank[active_sp].rfc_pb > refresh_until[ch]) begin

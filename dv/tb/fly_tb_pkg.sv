@@ -733,6 +733,7 @@ package fly_tb_pkg;
   longint last_traffic_cycle;
   longint refab_cycle = -1;
   longint refpb_cycle = -1;
+  longint srx_cycle[NUM_CH] = '{-1, -1};
   longint first_traffic_after[NUM_CH];
   int     cmd_count[NUM_CH][16];
   int     rank1_act_count;

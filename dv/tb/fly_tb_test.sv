@@ -24,6 +24,8 @@ module fly_tb_test
   input  logic                    phy_init_complete,
   input  logic                    phy_phyupd_req,
   input  logic                    phy_phyupd_ack,
+  input  logic                    phy_ctrlupd_req,
+  input  logic                    phy_ctrlupd_ack,
   input  logic [SP_W-1:0]         clock_sp
 );
 
@@ -36,6 +38,7 @@ module fly_tb_test
   bit     fc_rsp_abort_q[$];
   longint fc_rsp_cycle_q[$];
   longint fc_req_cycle;
+  int     fc_req_taken;
 
   // microcode image
   logic [UC_W-1:0] image[UC_DEPTH];
@@ -155,6 +158,7 @@ module fly_tb_test
     @(posedge clk);
     while (fc_req_ready !== 1'b1) @(posedge clk);
     fc_req_cycle = cycle;
+    fc_req_taken++;
     fc_req_valid <= 0;
   endtask
 
@@ -359,6 +363,7 @@ module fly_tb_test
   `include "fly_tb_tests.svh"
   `include "fly_tb_tests_switch.svh"
   `include "fly_tb_tests_hp.svh"
+  `include "fly_tb_tests_ctrl.svh"
 
   // main
 

@@ -713,6 +713,11 @@ task automatic run_test(string name);
     "hp_promote_chain": test_hp_promote_chain();
     "hp_stream_writes": test_hp_stream_writes();
     "hp_id_blocked": test_hp_id_blocked();
+    "switch_after_srx": test_switch_after_srx();
+    "irq_each": test_irq_each();
+    "apb_after_reset": test_apb_after_reset();
+    "reg_write_traffic": test_reg_write_traffic();
+    "ctrlupd": test_ctrlupd();
     default: $fatal(1, "unknown test %s", name);
   endcase
   wait_done();

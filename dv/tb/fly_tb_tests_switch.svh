@@ -75,20 +75,44 @@ endtask
 
 // a switch under traffic: from the last traffic command before the phy handshake to the first one after
 task automatic switch_blackout(input int sp, output longint blackout, output bit abort);
+  fork
+    fc_request(sp);
+  join_none
+  measure_blackout(sp, blackout, abort);
+endtask
+
+// blackout of a switch already requested, up to its first traffic command
+task automatic measure_blackout(input int sp, output longint blackout, output bit abort, input bit at_request = 0);
   longint gap_start;
   longint rsp_cycle;
   longint limit;
   longint first;
-  fork
-    fc_request(sp);
-  join_none
-  limit = cycle + 20000;
-  while (phy_init_start !== 1'b1 && cycle < limit) @(posedge clk);
+  longint refab_before;
+  longint srx_before[NUM_CH];
+  int taken;
 
-  // quiesce is requested only after a running all-bank refresh ends, and no traffic can pass it before
+  // with at_request the refresh and SRX are taken as of the request, because the schedulers start none after
+  // dispatch and a REFab that pays the script's debt must not move the start
+  taken = fc_req_taken;
+  limit = cycle + 20000;
+  if (at_request) while (fc_req_taken == taken && cycle < limit) @(posedge clk);
+  refab_before = refab_cycle;
+  srx_before = srx_cycle;
+  while (phy_init_start !== 1'b1 && cycle < limit) @(posedge clk);
+  if (!at_request) begin
+    refab_before = refab_cycle;
+    srx_before = srx_cycle;
+  end
+
+  // quiesce is requested only after a running all-bank refresh or tXSR ends, and no traffic can pass it before
   gap_start = last_traffic_cycle;
-  if (refab_cycle >= 0 && refab_cycle + longint'(tim_bank[active_sp].rfc_ab) > gap_start) begin
-    gap_start = refab_cycle + longint'(tim_bank[active_sp].rfc_ab);
+  if (refab_before >= 0 && refab_before + longint'(tim_bank[active_sp].rfc_ab) > gap_start) begin
+    gap_start = refab_before + longint'(tim_bank[active_sp].rfc_ab);
+  end
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    if (srx_before[ch] >= 0 && srx_before[ch] + longint'(tim_bank[active_sp].xsr) > gap_start) begin
+      gap_start = srx_before[ch] + longint'(tim_bank[active_sp].xsr);
+    end
   end
   for (int ch = 0; ch < NUM_CH; ch++) first_traffic_after[ch] = -1;
   fc_wait(abort, rsp_cycle);
@@ -717,4 +741,99 @@ task automatic test_seq_faults();
   end
   repeat (200) @(posedge clk);
   background_stop();
+endtask
+
+// rank 0 of both channels into self-refresh by request, with no traffic left queued
+task automatic enter_self_refresh();
+  logic [31:0] status;
+  reg_write(REG_PWR_CTRL, 32'h1);
+  wait_ref_status(22, 1, 4000, status);
+  wait_ref_status(24, 1, 4000, status);
+endtask
+
+// drive a switch request in the cycle after the next SRX on either channel
+task automatic request_after_srx(input int sp);
+  longint seen[NUM_CH];
+  bit moved;
+  seen = srx_cycle;
+  moved = 0;
+  while (!moved) begin
+    @(negedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) if (srx_cycle[ch] != seen[ch]) moved = 1;
+  end
+  fc_request(sp);
+endtask
+
+function automatic longint srx_first();
+  longint first;
+  first = srx_cycle[0];
+  for (int ch = 1; ch < NUM_CH; ch++) if (srx_cycle[ch] < first) first = srx_cycle[ch];
+  return first;
+endfunction
+
+function automatic longint srx_last();
+  longint last;
+  last = srx_cycle[0];
+  for (int ch = 1; ch < NUM_CH; ch++) if (srx_cycle[ch] > last) last = srx_cycle[ch];
+  return last;
+endfunction
+
+// a switch requested in the cycle after a self-refresh exit, idle and then with traffic queued
+task automatic test_switch_after_srx();
+  longint rsp_cycle;
+  longint xsr_end;
+  longint idle;
+  longint blackout;
+  longint duration;
+  bit abort;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+
+  // the idle run gives the script's own cycles, counted from the end of tXSR because quiesce waits for it
+  enter_self_refresh();
+  repeat (200) @(posedge clk);
+  fork
+    request_after_srx(1);
+  join_none
+  reg_write(REG_PWR_CTRL, 32'h0);
+  fc_wait(abort, rsp_cycle);
+  if (abort) tb_error("idle switch requested after SRX aborted");
+  else active_sp = 1;
+  $display("SRX at %0d and %0d, switch requested at %0d", srx_cycle[0], srx_cycle[1], fc_req_cycle);
+  if (fc_req_cycle != srx_first() + 1) tb_error("idle switch request not taken in the cycle after SRX");
+  xsr_end = srx_last() + longint'(tim_bank[0].xsr);
+  idle = rsp_cycle - (xsr_end > fc_req_cycle ? xsr_end : fc_req_cycle);
+  $display("idle switch after SRX: %0d cycles from the request, %0d after tXSR", rsp_cycle - fc_req_cycle, idle);
+  check_active_sp(1);
+  switch_to(0, duration, abort);
+  if (abort) tb_error("switch back to 0 aborted");
+  irq_expect(IRQ_FC_DONE, 1);
+
+  // with traffic queued behind the self-refresh request
+  prefill(34'h0020_0000, 16384);
+  background(34'h0020_0000, 16384, 48);
+  repeat (400) @(posedge clk);
+  bg_run = 0;
+  wait_done();
+  enter_self_refresh();
+  background(34'h0020_0000, 16384, 48);
+  repeat (300) @(posedge clk);
+  fork
+    request_after_srx(1);
+  join_none
+  reg_write(REG_PWR_CTRL, 32'h0);
+  measure_blackout(1, blackout, abort, 1);
+  $display("SRX at %0d and %0d, switch requested at %0d", srx_cycle[0], srx_cycle[1], fc_req_cycle);
+  if (abort) tb_error("switch requested after SRX under traffic aborted");
+  if (fc_req_cycle != srx_first() + 1) tb_error("switch request under traffic not taken in the cycle after SRX");
+  figure("switch_blackout_after_srx", blackout, idle + 64);
+  repeat (400) @(posedge clk);
+  switch_to(0, duration, abort);
+  if (abort) tb_error("switch back to 0 under traffic aborted");
+  repeat (300) @(posedge clk);
+  background_stop();
+  check_active_sp(0);
+  irq_expect(IRQ_FC_DONE, 1);
+  irq_expect(IRQ_FC_ABORT, 0);
+  if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
 endtask

@@ -482,6 +482,8 @@ module tb_top;
     .phy_init_complete(phy_init_complete),
     .phy_phyupd_req   (phy_phyupd_req),
     .phy_phyupd_ack   (phy_phyupd_ack),
+    .phy_ctrlupd_req  (phy_ctrlupd_req),
+    .phy_ctrlupd_ack  (phy_ctrlupd_ack),
     .clock_sp         (phy_clock_sp)
   );
 
