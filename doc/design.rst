@@ -159,8 +159,9 @@ Refresh and power
 -----------------
 
 Each rank has its own refresh timer, debt counter, MR4 poll timer and idle counter, and offers at most one
-request to the scheduler at a time. The debt is held as a 6-bit signed count that saturates at 15, and the
-registers show it saturated to four bits. Per-bank mode keeps one bit per bank for the current round. The
+request to the scheduler at a time. The debt is held as a 6-bit signed count, and the
+registers show it saturated to four bits. A separate count per rank holds the units owed by a self-refresh
+exit. Refreshes pay those first, and the debt less those units saturates at 15 and decides REF_OVERDUE. Per-bank mode keeps one bit per bank for the current round. The
 bank of an unforced REFpb is the lowest bank not yet refreshed that has no queued request and no
 high-priority request, and a forced REFpb falls back to a bank without a high-priority request and then to any
 bank of the round.

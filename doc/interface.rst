@@ -627,7 +627,9 @@ bit is set. It first pays its debt to zero and is precharged. While ``SR_REQ`` i
 self-refresh even with requests queued, and they wait until the bit is cleared. A rank that entered on the
 idle timer leaves when a request arrives. In self-refresh the rank's interval timer stops. On exit it restarts
 from a full interval with a debt of one full refresh (one unit in all-bank mode, eight in per-bank mode), and
-MR4 is polled first, as a forced poll, when polling is on.
+MR4 is polled first, as a forced poll, when polling is on. The refresh owed by the exit is paid first and makes
+the refresh forced, but until it is paid it counts neither toward REF_OVERDUE nor toward the saturation at 15,
+because the device leaves self-refresh fully refreshed.
 
 Errors and interrupts
 ---------------------

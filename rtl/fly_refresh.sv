@@ -46,6 +46,10 @@ module fly_refresh
   logic        [NUM_RANKS-1:0][BANK_W-1:0] cand_bank;
   logic        [NUM_RANKS-1:0]             cand_forced;
   logic signed [   DEBT_W-1:0]             rank_debt        [NUM_RANKS];
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  LIMIT_W-1:0]             rank_exit_owed   [NUM_RANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [NUM_RANKS-1:0]             rank_pd;
   logic        [NUM_RANKS-1:0]             rank_sr;
   logic        [NUM_RANKS-1:0]             rank_derate;
@@ -157,6 +161,7 @@ module fly_refresh
         .cand_bank       (cand_bank[r]),
         .cand_forced     (cand_forced[r]),
         .debt            (rank_debt[r]),
+        .exit_owed       (rank_exit_owed[r]),
         .in_pd           (rank_pd[r]),
         .in_sr           (rank_sr[r]),
         .derate          (rank_derate[r]),

@@ -19,6 +19,7 @@ module fly_refresh_chk
     input logic        [NUM_RANKS-1:0]                rank_sr,
     input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp,
     input logic signed [   DEBT_W-1:0]                debt          [NUM_RANKS],
+    input logic        [          3:0]                exit_owed     [NUM_RANKS],
     input logic                                       ev_overdue
 );
 
@@ -106,12 +107,22 @@ module fly_refresh_chk
     assert property (@(posedge clk) disable iff (!rst_n) !(rank_pd[r] && rank_sr[r]));
 
     a_debt_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (debt[r] <= DEBT_TOP) && (debt[r] >= -$signed(
+    assert property (@(posedge clk) disable iff (!rst_n) (debt[r] - $signed(
+        DEBT_W'(exit_owed[r])
+    ) <= DEBT_TOP) && (debt[r] >= -$signed(
         DEBT_W'(pullin_limit)
     )) || $changed(
         pullin_limit
     ));
+
+    a_exit_owed_in_debt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (exit_owed[r] != '0) |-> (debt[r] >= $signed(
+        DEBT_W'(exit_owed[r])
+    )));
+
+    a_exit_owed_range :
+    assert property (@(posedge clk) disable iff (!rst_n) exit_owed[r] <= 4'(NUM_BANKS));
 
     c_forced_refresh :
     cover property (@(posedge clk) disable iff (!rst_n)
@@ -158,5 +169,6 @@ bind fly_refresh fly_refresh_chk #(
     .rank_sr       (rank_sr),
     .bank_hp       (refr.bank_hp),
     .debt          (rank_debt),
+    .exit_owed     (rank_exit_owed),
     .ev_overdue    (status.ev_overdue)
 );

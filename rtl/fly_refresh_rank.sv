@@ -40,6 +40,7 @@ module fly_refresh_rank
     output logic        [   BANK_W-1:0] cand_bank,
     output logic                        cand_forced,
     output logic signed [   DEBT_W-1:0] debt,
+    output logic        [  LIMIT_W-1:0] exit_owed,
     output logic                        in_pd,
     output logic                        in_sr,
     output logic                        derate,
@@ -52,12 +53,18 @@ module fly_refresh_rank
   localparam logic [SCALE_W-1:0] SCALE_TWO = SCALE_W'(3);
   localparam logic signed [DEBT_W-1:0] ROUND_UNITS = DEBT_W'(NUM_BANKS);
   localparam logic signed [DEBT_W-1:0] DEBT_TOP = DEBT_W'(DEBT_MAX);
+  localparam logic [LIMIT_W-1:0] EXIT_ROUND = LIMIT_W'(NUM_BANKS);
+  localparam logic [LIMIT_W-1:0] EXIT_ONE = LIMIT_W'(1);
 
   logic signed [    DEBT_W-1:0] debt_q;
   logic signed [    DEBT_W-1:0] debt_next;
   logic signed [    DEBT_W-1:0] debt_sum;
   logic signed [    DEBT_W-1:0] debt_floor;
   logic signed [    DEBT_W-1:0] debt_limit;
+  logic signed [    DEBT_W-1:0] debt_top;
+  logic signed [    DEBT_W-1:0] debt_late;
+  logic        [   LIMIT_W-1:0] exit_owed_q;
+  logic        [   LIMIT_W-1:0] exit_owed_next;
   logic        [   SCALE_W-1:0] scale_q;
   logic                         derate_q;
   logic        [INTERVAL_W-1:0] interval_scaled;
@@ -154,9 +161,37 @@ module fly_refresh_rank
     end
   end
 
+  // refresh owed from a self-refresh exit
+  // These units are paid first and stay out of the overdue count, because the device
+  // left self-refresh fully refreshed. An expiry within tXSR would otherwise be overdue.
+  always_comb begin
+    exit_owed_next = exit_owed_q;
+    if (seen_refab) begin
+      exit_owed_next = '0;
+    end else if (seen_refpb && (exit_owed_q != '0)) begin
+      exit_owed_next = exit_owed_q - LIMIT_W'(1);
+    end
+
+    if (!enable) begin
+      exit_owed_next = '0;
+    end else if (seen_srx) begin
+      exit_owed_next = per_bank ? EXIT_ROUND : EXIT_ONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exit_owed_q <= '0;
+    end else begin
+      exit_owed_q <= exit_owed_next;
+    end
+  end
+
   // debt
   assign debt_limit = DEBT_W'(postpone_limit);
   assign debt_floor = -DEBT_W'(pullin_limit);
+  assign debt_top   = DEBT_TOP + DEBT_W'(exit_owed_next);
+  assign debt_late  = debt_next - DEBT_W'(exit_owed_next);
 
   always_comb begin
     debt_sum = debt_q + (timer_expire ? DEBT_W'(1) : DEBT_W'(0));
@@ -175,8 +210,8 @@ module fly_refresh_rank
       debt_next = '0;
     end else if (seen_srx) begin
       debt_next = per_bank ? ROUND_UNITS : DEBT_W'(1);
-    end else if (debt_sum > DEBT_TOP) begin
-      debt_next = DEBT_TOP;
+    end else if (debt_sum > debt_top) begin
+      debt_next = debt_top;
     end else if (debt_sum < debt_floor) begin
       debt_next = debt_floor;
     end else begin
@@ -190,7 +225,7 @@ module fly_refresh_rank
       overdue_q <= 1'b0;
     end else begin
       debt_q    <= debt_next;
-      overdue_q <= timer_expire && (debt_next > debt_limit);
+      overdue_q <= timer_expire && (debt_late > debt_limit);
     end
   end
 
@@ -386,6 +421,7 @@ module fly_refresh_rank
   end
 
   assign debt       = debt_q;
+  assign exit_owed  = exit_owed_q;
   assign in_pd      = pd_q;
   assign in_sr      = sr_q;
   assign derate     = derate_q;
