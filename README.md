@@ -44,7 +44,7 @@ The ports and registers are specified in `doc/interface.rst`, the design in `doc
 The test command, which CI runs:
 
 ```
-make tools lint test elab
+make tools lint test elab mutants
 ```
 
 | Target | What it runs |
@@ -60,8 +60,25 @@ The tools and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
-Results are filled in below as they are measured.
+Measured on the test plan's timing profile (`doc/testplan.rst`), seed 1.
+
+| Target | Limit | Measured | Make target (test) |
+|---|---|---|---|
+| AXI AR to ACT | 4 cycles | 4 | `make test` (`latency`) |
+| PHY read data to R | 3 cycles | 3 | `make test` (`latency`) |
+| High-priority read, one chunk, under load | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 87 | `make test` (`hp_*`) |
+| High-priority 2 KB read under load | 280 | 230 | `make test` (`hp_long_read`) |
+| Switch blackout, 0 to 1, 1 to 2, 2 to 0 | script + 64 = 402, 274, 325 | 198, 163, 263 | `make test` (`fswitch`) |
+| Switch blackout after a refresh | script + 64 = 352 to 389 | 159 to 223 | `make test` (`switch_after_refab`) |
+| Data-bus use, 2 KB sequential reads, three ports | 85 % | 100 % of the cycles between the first and last read data, refresh excluded | `make test` (`bandwidth`) |
+| Clock at the slow corner, before placement | 1875 ps | met with 43 ps to spare, by the synthesis estimate of wires, clock tree and port buffers | `make synth` |
+| Size | | 418,643 cells, 79,147 registers, 58,610 um2, four 256 x 32 microcode RAM macros | `make synth` |
+| Mutants | 30 one-line faults | 28 killed, 2 waived with reasons (`dv/mutants/waived.txt`) | `make mutants` |
+
+Place and route, equivalence of the routed netlist and gate-level simulation have not been run.
 
 ## Known issues
 
-See `dv/tests/known_issues.txt` for failing tests.
+Failing tests and their reasons are listed in `dv/tests/known_issues.txt`. Further known limits:
+
+- The design has not been placed and routed, and its netlist has not been proved equal to the RTL.
