@@ -567,8 +567,8 @@ A fault stops the sequencer (``SEQ_HALTED``) and raises SEQ_FAULT. These are fau
 Instruction    Fault when
 ============== ==========================================================================================
 any            opcode 12 to 15, or a fetch past word 1023
-CMD            the script does not own the buses, command code 0 (NOP), empty channel mask, empty rank
-               mask after the ``DEV.TWO_RANKS`` rule, or swap mark 3
+CMD            the script does not own the buses, command code 0 (NOP), RD, WR or MWR, an MRR to both
+               ranks, empty channel mask, empty rank mask after the ``DEV.TWO_RANKS`` rule, or swap mark 3
 PHY            handshake 3, or set point above 1
 WREG           register 5 or above
 BR             condition 8 or above

@@ -174,7 +174,11 @@ module fly_seq_core
     unique case (opcode)
       OP_END, OP_WAIT, OP_POLL, OP_QUIESCE, OP_RELEASE: illegal = 1'b0;
       OP_CMD: begin
+        // a script cas would have no read tag or write entry, and an mrr answers from one rank only
         illegal = !owns_bus || (ir_q[SUB_LSB+:4] == CMD_NOP) ||
+                  (ir_q[SUB_LSB+:4] == CMD_RD) || (ir_q[SUB_LSB+:4] == CMD_WR) ||
+                  (ir_q[SUB_LSB+:4] == CMD_MWR) ||
+                  ((ir_q[SUB_LSB+:4] == CMD_MRR) && (&rank_mask)) ||
                   (ir_q[CH_LSB+:NUM_CH] == '0) || (rank_mask == '0) ||
                   (ir_q[SWAP_LSB+:2] == 2'd3);
       end
