@@ -6,11 +6,11 @@ include tools/tools.mk
 RTL_F := rtl/fly_top.f
 LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
-.PHONY: all ci tools lint test elab model mutants synth clean
+.PHONY: all ci tools lint test elab formal model mutants synth clean
 
 all: ci
 
-ci: tools lint test elab mutants
+ci: tools lint test elab mutants formal
 
 tools:
 	@for tool in verilator slang $(TOOLS_NEEDED); do \
@@ -36,6 +36,9 @@ synth:
 	$(SYNTH_CMD) $(SYNTH_LIBS) --top fly_top --sdc syn/fly_top.sdc --stat $(BUILD)/synth/cells.txt \
 	  -o $(BUILD)/synth/fly_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth/synth.log
+
+formal:
+	BUILD="$(BUILD)" FORMAL_JOBS=5 bash formal/run.sh
 
 model:
 	$(MAKE) -C model

@@ -652,6 +652,7 @@ task automatic run_test(string name);
     "bursts": test_bursts();
     "errors": test_errors();
     "rand_traffic": test_rand_traffic();
+    "rand_traffic_hp": test_rand_traffic();
     "same_addr": test_same_addr();
     "three_port_writes": test_three_port_writes();
     "reset_traffic": test_reset_traffic();

@@ -6,6 +6,7 @@ dv/model/timing_mon_pkg.sv
 dv/model/lpddr4_dev.sv
 dv/model/phy_model.sv
 dv/model/timing_mon.sv
+-f formal/sva/sva.f
 dv/tb/fly_tb_pkg.sv
 dv/tb/fly_tb_axi_master.sv
 dv/tb/fly_tb_phy_mon.sv

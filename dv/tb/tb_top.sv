@@ -487,4 +487,7 @@ module tb_top;
     .clock_sp         (phy_clock_sp)
   );
 
+  // concurrent forms of the proved properties
+  fly_sva_bind u_sva_bind ();
+
 endmodule
