@@ -6,7 +6,7 @@ include tools/tools.mk
 RTL_F := rtl/fly_top.f
 LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
-.PHONY: all ci tools lint test elab formal model mutants synth clean
+.PHONY: all ci tools lint test elab formal coverage model mutants synth clean
 
 all: ci
 
@@ -39,6 +39,10 @@ synth:
 
 formal:
 	BUILD="$(BUILD)" FORMAL_JOBS=5 bash formal/run.sh
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	BUILD="$(BUILD)" JOBS="$(JOBS)" bash dv/coverage/run_coverage.sh
 
 model:
 	$(MAKE) -C model

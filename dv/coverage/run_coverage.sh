@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+set -u
+build=${BUILD:-build}/coverage
+jobs=${JOBS:-8}
+here=$(dirname "$0")
+mkdir -p "$build/dat" "$build/logs"
+rm -f "$build"/dat/*.dat "$build"/logs/*.log
+
+command -v verilator > /dev/null || { echo "coverage: verilator not found"; exit 1; }
+command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+
+# the c++ is built at -O0 because the test program compiles for minutes at any higher level
+vflags=(--binary --timing --assert --coverage-line --coverage-user -O1 -Wno-fatal -Wno-lint -Wno-style
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+
+# rows as in make test: name seed filelist top [plusargs]
+rows="$build/rows.txt"
+: > "$rows"
+grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
+  echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
+done
+grep -v '^\s*#' dv/unit/list.txt | grep -v '^\s*$' | while read -r name flist top seed args; do
+  echo "$name $seed $flist $top ${args:-}" >> "$rows"
+done
+sed -i 's/[[:space:]]*$//' "$rows"
+
+# a bench whose file list holds no shipped module besides the package adds nothing to the figures
+holds_rtl() {
+  grep -v 'fly_pkg.sv' "$1" | grep -q '^\(-f \)\?rtl/'
+}
+
+benches="$build/benches.txt"
+skipped="$build/skipped.txt"
+: > "$benches"
+: > "$skipped"
+awk '{print $3, $4}' "$rows" | sort -u | while read -r flist top; do
+  if holds_rtl "$flist"; then
+    echo "$flist $top" >> "$benches"
+  else
+    echo "$top" >> "$skipped"
+  fi
+done
+
+# one build per bench, every row of that bench reuses it
+build_one() {
+  local flist=$1 top=$2 cpus=$3
+  local dir="$build/obj_$top"
+  if verilator "${vflags[@]}" --build-jobs "$cpus" -f "$flist" --top-module "$top" -Mdir "$dir" \
+      > "$build/logs/build_$top.log" 2>&1; then
+    touch "$dir/built"
+    echo "built $top"
+  else
+    mkdir -p "$dir"
+    touch "$dir/failed"
+    echo "BUILD FAILED $top (log $build/logs/build_$top.log)"
+    return 1
+  fi
+}
+
+rm -f "$build"/obj_*/built "$build"/obj_*/failed
+pids=()
+while read -r flist top; do
+  if [ "$top" = tb_top ]; then
+    build_one "$flist" "$top" "$jobs" &
+  else
+    build_one "$flist" "$top" 2 &
+  fi
+  pids+=($!)
+done < "$benches"
+
+# a row starts once its bench is built, so the top-level rows run while the unit benches still compile
+run_one() {
+  local name=$1 seed=$2 top=$4
+  shift 4
+  local dir="$build/obj_$top"
+  local tag="${name}_${seed}"
+  if ! grep -q " $top\$" "$build/benches.txt"; then
+    echo "SKIP $name $seed"
+    return
+  fi
+  while [ ! -e "$dir/built" ] && [ ! -e "$dir/failed" ]; do
+    sleep 2
+  done
+  if [ -e "$dir/failed" ]; then
+    echo "FAIL $name $seed build"
+    return
+  fi
+  timeout 900 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$build/dat/$tag.dat" "$@" > "$build/logs/$tag.log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$build/logs/$tag.log"; then
+    echo "PASS $name $seed"
+  else
+    rm -f "$build/dat/$tag.dat"
+    echo "FAIL $name $seed rc=$rc"
+  fi
+}
+export -f run_one
+export build
+
+results="$build/results.txt"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$rows" | sort > "$results"
+
+build_failed=0
+for pid in "${pids[@]}"; do
+  wait "$pid" || build_failed=1
+done
+[ $build_failed -eq 0 ] || exit 1
+
+known=dv/tests/known_issues.txt
+failed=0
+while read -r verdict name seed _; do
+  [ "$verdict" = FAIL ] || continue
+  if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+    echo "known issue, not counted: $name $seed"
+  else
+    echo "FAILED under verilator, not counted: $name $seed (log $build/logs/${name}_${seed}.log)"
+    failed=$((failed + 1))
+  fi
+done < "$results"
+while read -r top; do
+  echo "no shipped rtl, not run: $top"
+done < "$skipped"
+echo "rows: $(grep -c '^PASS' "$results") counted, $(grep -c '^FAIL' "$results") failed, $(grep -c '^SKIP' "$results") not run"
+
+# merge, annotate and report
+ls "$build"/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }
+verilator_coverage --write "$build/merged.dat" "$build"/dat/*.dat || exit 1
+rm -rf "$build/annotated"
+verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" > /dev/null || exit 1
+python3 "$here/report.py" --data "$build/merged.dat" --rtl rtl/fly_top.f \
+  --exclusions "$here/exclusions.txt" --cover-points "$here/cover_points.txt" --target 90 \
+  --misses "$build/misses.txt" | tee "$build/report.txt"
+status=${PIPESTATUS[0]}
+
+if [ $failed -ne 0 ]; then
+  echo "coverage: $failed rows failed that are not known issues"
+  exit 1
+fi
+exit "$status"
