@@ -77,8 +77,48 @@ Measured on the test plan's timing profile (`doc/testplan.rst`), seed 1.
 
 Place and route, equivalence of the routed netlist and gate-level simulation have not been run.
 
+## Verification status
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint | clean with Verilator `-Wall` and slang, with and without the checkers | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
+| Unit and top-level tests | all listed tests pass except the known issues below | `make test` |
+| Mutants | 28 of 30 killed, 2 waived | `make mutants` |
+| Formal proofs | 8 of 10 pass (depths in `formal/README.rst`), the two high-priority bound proofs fail | `make formal` |
+| Line and branch coverage | 99.6 % of lines and 98.6 % of branches of the RTL, 4 exclusions with reasons | `make coverage` (outside CI) |
+| Test-plan cover points | 1 of 16 fully measured, so `make coverage` fails | `make coverage` (outside CI) |
+| Murphi models of the queue ordering rules | both complete without error | `make model` (outside CI) |
+
+CI runs `make tools lint test elab mutants formal`. `make coverage` stays outside CI until the testbench
+measures every cover point of the test plan, and because it takes about 12 minutes.
+
 ## Known issues
 
-Failing tests and their reasons are listed in `dv/tests/known_issues.txt`. Further known limits:
+Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`:
 
-- The design has not been placed and routed, and its netlist has not been proved equal to the RTL.
+- The high-priority bound fails in two formal proofs at small timing values and in one random run with
+  backpressure (`rand_traffic_hp`). The directed high-priority tests meet the bound.
+- `modes_mixed` seed 3: a switch dispatched while a rank is at the postpone limit under a quarter refresh
+  interval raises REF_OVERDUE, as the present rules specify.
+
+Further weaknesses, found by reasoning, probes or review, and not yet mended:
+
+- Derating starts at the MR4 poll request, so an ACT just before the poll and a CAS just after a hotter MR4
+  result can be spaced by the non-derated tRCD or tRP. The device model reported this once under Verilator
+  (`modes_byte`, another random stream) and in a trial with changed arbitration.
+- An unforced MR4 poll waiting for a traffic gap can hold back the same rank's owed refresh, and another
+  rank's refresh behind it.
+- The switch blackout figure starts at the end of the script's own refresh when the script pays refresh debt,
+  so the quiesce part is not measured in that case.
+- The specification does not yet say what a controller reset in the middle of a frequency switch does at the
+  PHY (`phy_init_freq`, a withdrawn request while `phy_init_complete` is low), nor how a PHY-update request
+  that rose during reset is served.
+- A frequency change whose script faults after its swap mark and keeps the buses gets no response on the
+  request port. Software learns of it through SEQ_FAULT.
+- The scheduler fixes for an age-escape deadlock and for a write turn with every write blocked have no
+  directed test.
+- The illegal script words RD, WR, MWR and MRR to both ranks have no directed test.
+- The data-bus figure counts the cycles between the first and the last read data of the run.
+- The design has not been placed and routed, its netlist has not been proved equal to the RTL, and no
+  gate-level simulation has been run.
