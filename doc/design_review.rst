@@ -79,8 +79,8 @@ I2    A high-priority or over-age CAS is starved by best-effort    high     Whil
       CAS to the other rank, each of which restarts tRTRS.                  are held.
 I3    Two high-priority entries to different rows of one bank      high     A PRE waits while unblocked high-priority row hits remain on ``sched_hp``
       thrash: each PRE closes the row the other has just opened.            its bank.
-I4    The age escape deadlocks when the over-age entry waits on a  high     Only unblocked over-age entries start or keep the escape.    ``sched_hp``
+I4    The age escape deadlocks when the over-age entry waits on a  high     Only unblocked over-age entries start or keep the escape.    no directed test
       high-priority read, which the escape holds back.
-I5    The write turn never ends when every queued write is         high     Turns count only unblocked entries.                          ``sched_random``
+I5    The write turn never ends when every queued write is         high     Turns count only unblocked entries.                          no directed test
       blocked, so the reads they wait on never issue.
 ===== ============================================================ ======== ============================================================ ========================================
