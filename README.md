@@ -44,7 +44,7 @@ The ports and registers are specified in `doc/interface.rst`, the design in `doc
 The test command, which CI runs:
 
 ```
-make tools lint test elab mutants
+make tools lint test elab mutants formal
 ```
 
 | Target | What it runs |
@@ -55,6 +55,8 @@ make tools lint test elab mutants
 | `make synth` | synthesis of the full design at the slow corner |
 | `make model` | the Murphi models of the queue ordering rules (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
+| `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
+| `make coverage` | line, branch and cover-point coverage with Verilator (outside CI) |
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -70,6 +72,7 @@ Measured on the test plan's timing profile (`doc/testplan.rst`), seed 1.
 | High-priority 2 KB read under load | 280 | 230 | `make test` (`hp_long_read`) |
 | Switch blackout, 0 to 1, 1 to 2, 2 to 0 | script + 64 = 402, 274, 325 | 198, 163, 263 | `make test` (`fswitch`) |
 | Switch blackout after a refresh | script + 64 = 352 to 389 | 159 to 223 | `make test` (`switch_after_refab`) |
+| Switch blackout after a self-refresh exit | script + 64 = 397 | 344 | `make test` (`switch_after_srx`) |
 | Data-bus use, 2 KB sequential reads, three ports | 85 % | 100 % of the cycles between the first and last read data, refresh excluded | `make test` (`bandwidth`) |
 | Clock at the slow corner, before placement | 1875 ps | met with 43 ps to spare, by the synthesis estimate of wires, clock tree and port buffers | `make synth` |
 | Size | | 418,643 cells, 79,147 registers, 58,610 um2, four 256 x 32 microcode RAM macros | `make synth` |
