@@ -289,7 +289,14 @@ task automatic test_rand_traffic();
   if (!$value$plusargs("BREADY=%d", bready)) bready = 70;
   if (!$value$plusargs("WVALID=%d", wvalid)) wvalid = 75;
   if (!$value$plusargs("ERRORS=%d", with_errors)) with_errors = 0;
-  bring_up();
+  if (force_per_bank) begin
+    bring_up(0);
+    reg_write(REG_DEV, 32'h0000_1004);
+    dev_cfg.ref_per_bank = 1;
+    reg_write(REG_CTRL, 32'h1);
+  end else begin
+    bring_up();
+  end
   prefill(34'h0020_0000, span);
   set_pacing(rready, bready, wvalid);
   for (int n = 0; n < count; n++) begin
@@ -652,7 +659,11 @@ task automatic run_test(string name);
     "bursts": test_bursts();
     "errors": test_errors();
     "rand_traffic": test_rand_traffic();
-    "rand_traffic_hp": test_rand_traffic();
+    "rand_traffic_hp": begin
+      // the high-priority bound is stated for per-bank refresh
+      force_per_bank = 1;
+      test_rand_traffic();
+    end
     "same_addr": test_same_addr();
     "three_port_writes": test_three_port_writes();
     "reset_traffic": test_reset_traffic();

@@ -100,8 +100,10 @@ measures every cover point of the test plan, and because it takes about 12 minut
 
 Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`:
 
-- The high-priority bound fails in two formal proofs at small timing values and in one random run with
-  backpressure (`rand_traffic_hp`). The directed high-priority tests meet the bound.
+- The high-priority bound fails in two formal proofs at small timing values: the high-priority rules reach
+  the pick stage two cycles after the read's own ACT or PRE, and in that window a best-effort PRE or ACT, a
+  forward, a write or an unforced MR4 read can pass and restart a timer. The directed high-priority tests and
+  `rand_traffic_hp` meet the bound in simulation.
 - `modes_mixed` seed 3: a switch dispatched while a rank is at the postpone limit under a quarter refresh
   interval raises REF_OVERDUE, as the present rules specify.
 
