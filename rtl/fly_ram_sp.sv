@@ -12,7 +12,7 @@ module fly_ram_sp #(
 );
 
 `ifdef FLY_MACROS
-  // 256 x 32 macros, one per quarter of the address space
+  // 256 x 32 macros, one per 256 words
   localparam int MACRO_DEPTH = 256;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int MACROS = DEPTH / MACRO_DEPTH;
