@@ -74,8 +74,8 @@ Measured on the test plan's timing profile (`doc/testplan.rst`), seed 1.
 | Switch blackout after a refresh | script + 64 = 352 to 389 | 159 to 223 | `make test` (`switch_after_refab`) |
 | Switch blackout after a self-refresh exit | script + 64 = 397 | 344 | `make test` (`switch_after_srx`) |
 | Data-bus use, 2 KB sequential reads, three ports | 85 % | 100 % of the cycles between the first and last read data, refresh excluded | `make test` (`bandwidth`) |
-| Clock at the slow corner, before placement | 1875 ps | met with 43 ps to spare, by the synthesis estimate of wires, clock tree and port buffers | `make synth` |
-| Size | | 418,643 cells, 79,147 registers, 58,610 um2, four 256 x 32 microcode RAM macros | `make synth` |
+| Clock at the slow corner, before placement | 1875 ps | met with 41 ps to spare, by the synthesis estimate of wires, clock tree and port buffers | `make synth` |
+| Size | | 416,888 cells, 78,918 registers, 58,457 um2, four 256 x 32 microcode RAM macros | `make synth` |
 | Mutants | 30 one-line faults | 28 killed, 2 waived with reasons (`dv/mutants/waived.txt`) | `make mutants` |
 
 Place and route, equivalence of the routed netlist and gate-level simulation have not been run.
