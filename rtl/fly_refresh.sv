@@ -221,5 +221,6 @@ module fly_refresh
   assign status.sr          = rank_sr & rank_enable;
   assign status.ev_overtemp = overtemp_q;
   assign status.ev_overdue  = |rank_overdue;
+  assign status.switch_ok   = 1'b1;
 
 endmodule

@@ -7,12 +7,13 @@ module fly_seq
          fly_seq_regs_if.seq            regs,
          fly_seq_if.seq                 seq              [NUM_CH],
          fly_mrr_if.sink                mrr              [NUM_CH],
-         fly_status_if.sink             status           [NUM_CH],
+         fly_status_if.seq              status           [NUM_CH],
   input  logic                          fc_req_valid,
   output logic                          fc_req_ready,
   input  logic               [SP_W-1:0] fc_req_sp,
   output logic                          fc_rsp_valid,
   output logic                          fc_rsp_abort,
+  output logic                          fc_rsp_fault,
   output logic                          phy_init_start,
   output logic               [SP_W-1:0] phy_init_freq,
   input  logic                          phy_init_complete,
@@ -133,6 +134,7 @@ module fly_seq
 
     assign sr_ch[c]     = (|status[c].sr) || (|sched_sr[c]);
     assign derate_ch[c] = status[c].derate;
+    assign status[c].switch_wait = 1'b0;
 
     // mrr results for scripts
     always_ff @(posedge clk) begin
@@ -329,6 +331,7 @@ module fly_seq
   assign fc_req_ready     = fc_ready && rst_n;
   assign fc_rsp_valid     = (rsp_valid || done_now || abort_now) && rst_n;
   assign fc_rsp_abort     = (rsp_abort || abort_now) && rst_n;
+  assign fc_rsp_fault     = 1'b0;
   assign phy_init_start   = init_start_q && rst_n;
   assign phy_ctrlupd_req  = ctrlupd_req_q && rst_n;
   assign phy_phyupd_ack   = phyupd_ack_q && rst_n;

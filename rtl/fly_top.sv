@@ -61,6 +61,7 @@ module fly_top
   input  logic [SP_W-1:0]                        fc_req_sp,
   output logic                                   fc_rsp_valid,
   output logic                                   fc_rsp_abort,
+  output logic                                   fc_rsp_fault,
 
   output logic                                   irq,
 
@@ -239,6 +240,7 @@ module fly_top
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),

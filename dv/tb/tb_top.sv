@@ -67,6 +67,7 @@ module tb_top;
   logic [SP_W-1:0] fc_req_sp;
   logic            fc_rsp_valid;
   logic            fc_rsp_abort;
+  logic            fc_rsp_fault;
   logic            irq;
 
   // phy
@@ -173,6 +174,7 @@ module tb_top;
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .irq              (irq),
     .phy_cmd_valid    (phy_cmd_valid),
     .phy_cmd          (phy_cmd),

@@ -36,6 +36,7 @@ module tb_seq;
   logic   [      SP_W-1:0] fc_req_sp;
   logic                    fc_rsp_valid;
   logic                    fc_rsp_abort;
+  logic                    fc_rsp_fault;
   logic                    phy_init_start;
   logic   [      SP_W-1:0] phy_init_freq;
   logic                    phy_init_complete;
@@ -64,6 +65,7 @@ module tb_seq;
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
