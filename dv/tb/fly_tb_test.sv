@@ -364,6 +364,9 @@ module fly_tb_test
   `include "fly_tb_tests_switch.svh"
   `include "fly_tb_tests_hp.svh"
   `include "fly_tb_tests_ctrl.svh"
+  `include "fly_tb_tests_regress.svh"
+  `include "fly_tb_tests_review.svh"
+  `include "fly_tb_tests_cover.svh"
 
   // main
 

@@ -730,7 +730,13 @@ task automatic run_test(string name);
     "apb_after_reset": test_apb_after_reset();
     "reg_write_traffic": test_reg_write_traffic();
     "ctrlupd": test_ctrlupd();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found = 1'b0;
+      if (!found) run_test_regress(name, found);
+      if (!found) run_test_review(name, found);
+      if (!found) run_test_cover(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
   wait_done();
   if (completed() != sent) ref_model.report_open();

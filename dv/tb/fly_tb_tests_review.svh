@@ -1,0 +1,8 @@
+// review findings
+
+task automatic run_test_review(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
