@@ -19,6 +19,7 @@ module fly_tb_test
   output logic [SP_W-1:0]         fc_req_sp,
   input  logic                    fc_rsp_valid,
   input  logic                    fc_rsp_abort,
+  input  logic                    fc_rsp_fault,
   input  logic                    irq,
   input  logic                    phy_init_start,
   input  logic                    phy_init_complete,
@@ -34,9 +35,11 @@ module fly_tb_test
   int     sent;
   int     apb_waits;
 
-  // frequency-change responses as {abort, cycle}
+  // frequency-change responses as {abort, fault, cycle}
   bit     fc_rsp_abort_q[$];
+  bit     fc_rsp_fault_q[$];
   longint fc_rsp_cycle_q[$];
+  bit     fc_last_fault;
   longint fc_req_cycle;
   int     fc_req_taken;
 
@@ -165,6 +168,7 @@ module fly_tb_test
   always @(posedge clk) begin
     if (fc_rsp_valid === 1'b1) begin
       fc_rsp_abort_q.push_back(fc_rsp_abort);
+      fc_rsp_fault_q.push_back(fc_rsp_fault === 1'b1);
       fc_rsp_cycle_q.push_back(cycle);
     end
   end
@@ -181,7 +185,10 @@ module fly_tb_test
         return;
       end
     end
+    // a test that empties the other queues leaves the fault flags behind
+    while (fc_rsp_fault_q.size() > fc_rsp_abort_q.size()) void'(fc_rsp_fault_q.pop_front());
     abort = fc_rsp_abort_q.pop_front();
+    fc_last_fault = fc_rsp_fault_q.pop_front();
     rsp_cycle = fc_rsp_cycle_q.pop_front();
   endtask
 

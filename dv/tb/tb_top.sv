@@ -479,6 +479,7 @@ module tb_top;
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .irq              (irq),
     .phy_init_start   (phy_init_start),
     .phy_init_complete(phy_init_complete),
