@@ -27,6 +27,42 @@ DRAM contents are lost. In the first cycle after ``rst_n`` rises every AXI port 
 transfers. ``dram_reset_n`` stays low until a sequencer script raises it. Transactions wait in the queues
 until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset.
 
+Reset during a PHY handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset withdraws every PHY request at once. ``phy_init_start``, ``phy_ctrlupd_req`` and ``phy_phyupd_ack``
+are low from the fall of ``rst_n``, and ``phy_init_freq`` is 0 while ``rst_n`` is low (also before the first
+clock edge of the reset) and stays 0 until a script sets it. The PHY samples ``phy_init_freq`` only when it
+takes a request, so this change does not disturb a frequency change that the PHY has already taken.
+
+=========================================================== ======================================================
+State of a frequency change when ``rst_n`` falls            Outcome at the PHY
+=========================================================== ======================================================
+``phy_init_start`` low                                      nothing
+``phy_init_start`` high, ``phy_init_complete`` still high   the request is withdrawn before it was taken. The PHY
+                                                            must not take it and stays at its set point.
+``phy_init_start`` high, ``phy_init_complete`` low          the request is withdrawn after it was taken (see
+                                                            `PHY timing rules`_). The PHY returns to the set point
+                                                            it had before the request and then raises
+                                                            ``phy_init_complete``.
+``phy_init_start`` high, ``phy_init_complete`` high again   the change is complete. The PHY stays at the new set
+                                                            point.
+=========================================================== ======================================================
+
+A controller update ends as usual: the PHY drops ``phy_ctrlupd_ack`` once it sees the request low. If
+``phy_phyupd_ack`` falls while ``phy_phyupd_req`` is high, the PHY must stop its update, because scripts may
+send commands again after the reset, and keep ``phy_phyupd_req`` high if it still needs an update.
+
+After a reset the active set point is 0 and the DRAM is in reset, but the PHY may be at any set point and may
+still be finishing a withdrawn request with ``phy_init_complete`` low. The sequencer starts a handshake only
+when the PHY is at rest (see the PHY instruction in `Instructions`_). The initialization script must bring the
+PHY to set point 0 with a frequency-change handshake before the DRAM leaves reset.
+
+A ``phy_phyupd_req`` that is high in the first cycle after reset counts as a rising request and is held
+pending. No other event is dispatched before the first software start after reset (see `Events`_), so the PHY
+update is served by the PHY-update script after the first script that software starts, ahead of any pending
+switch. The PHY must keep its request high until then.
+
 Ports
 -----
 
@@ -168,7 +204,9 @@ The latencies below are fields of the timing bank that is active in the cycle in
 * Frequency change. The controller drives ``phy_init_freq`` and raises ``phy_init_start``. The PHY drops
   ``phy_init_complete`` to take the request (the clock may change from then on) and raises it again when
   done. The controller then drops ``phy_init_start``. The PHY must keep ``phy_init_complete`` high while it is
-  idle.
+  idle. If the controller drops ``phy_init_start`` while ``phy_init_complete`` is low (a handshake timeout or a
+  reset), the request is withdrawn. The PHY then returns to the set point it had before the request and raises
+  ``phy_init_complete`` when it is back, and the clock may change until then.
 * Controller update. The controller raises ``phy_ctrlupd_req``, the PHY raises ``phy_ctrlupd_ack``, the
   controller drops the request and the PHY drops the acknowledge. The PHY needs a quiet interface while
   ``phy_ctrlupd_ack`` is high, with no command and no data transfer, so a script must own the command buses
@@ -438,8 +476,10 @@ PHY update                         rising ``phy_phyupd_req``           PHY-updat
 ================================== =================================== =============================
 
 Each source holds one pending event, and events run one at a time. None is dispatched while ``CFG_HOLD`` is
-set. Of the pending events, a software start is dispatched first, then a PHY update, then a switch from the
-request port, then a switch from ``SEQ_CTRL.FC_REQ``. A second ``START`` or ``FC_REQ`` written while one is
+set. After reset only a software start is dispatched until the first one has been, because the entry points
+and the microcode are not loaded before that, and events that arrive meanwhile stay pending. Of the pending
+events, a software start is dispatched first, then a PHY update, then a switch from the request port, then a
+switch from ``SEQ_CTRL.FC_REQ``. A second ``START`` or ``FC_REQ`` written while one is
 pending merges with it, and ``FC_REQ`` then takes the new ``FC_SP``. A PHY-update request that arrives
 during a script is served after it. While the buses are held after a fault (see `Faults`_), only a software
 start is dispatched.
@@ -486,9 +526,10 @@ Opcode  Name    Fields and action
                 a cycle and goes on at the first match. After ``TIMEOUT`` + 1 cycles without a
                 match it jumps to the handler.
 4       PHY     [27:26] handshake (0 frequency change, 1 controller update, 2 PHY-update acknowledge),
-                [25:24] set point (0 target, 1 origin), [9:0] handler. Runs the whole handshake. Each
-                step waits at most ``TIMEOUT`` + 1 cycles. On a timeout the request is withdrawn and
-                the script jumps to the handler.
+                [25:24] set point (0 target, 1 origin), [9:0] handler. Waits until the PHY is at
+                rest (``phy_init_complete`` high and ``phy_ctrlupd_ack`` low), then runs the whole
+                handshake. The wait for rest and each step take at most ``TIMEOUT`` + 1 cycles. On a
+                timeout the request is withdrawn and the script jumps to the handler.
 5       WREG    [27:24] register (below), [23:0] value.
 6       BR      [27:24] condition, [23] negate, [9:0] target.
 7       CALL    [9:0] target. The return stack is four deep.
