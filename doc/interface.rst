@@ -651,9 +651,32 @@ MR4 polling
 
 Each rank is polled with MRR of MR4 every ``MR4_INTERVAL`` x 16 cycles when the interval is not zero. A poll
 is requested as unforced and becomes forced if it has not issued within one more interval. The new rate and
-derating take effect when the result returns. From the poll request until its result is taken, the channel's
-timing checker adds the derate adders, because the new code may call for derating. In byte mode both dies
-answer and the die whose table entry has the shorter interval counts. At equal scale the higher code counts.
+derating take effect when the result returns. In byte mode both dies answer and the die whose table entry has
+the shorter interval counts. At equal scale the higher code counts.
+
+An unforced poll never delays an owed refresh. It is not offered to the scheduler while any rank of the
+channel offers a refresh that pays debt above zero, that is an owed REFpb to a bank with no queued request in
+per-bank mode, an owed REFab to an idle rank in all-bank mode, or the refresh that pays debt before
+self-refresh entry. A forced poll goes ahead of refresh that is not forced.
+
+Derating
+~~~~~~~~
+
+While derating is on, the channel's timing checker adds ``d_rcd``, ``d_ras``, ``d_rp``, ``d_rc`` and ``d_rrd``
+to ``rcd``, ``ras``, ``rp_pb`` and ``rp_ab``, ``rc`` and ``rrd``. It is on while the last MR4 result of any rank
+of the channel has DERATE in its table entry, and from the first request of an MR4 poll until that poll's
+result has been taken, because the device may report a hotter code at any poll.
+
+Derating holds for every command pair, also when the first command of the pair issued before derating turned
+on. At the edge at which derating turns on, each running timer of these rules is extended by its adder, and
+one that has run out restarts from its adder. A bank's ACT timer serves both ``rc`` and ``rp``, so it takes the
+larger of ``d_rc`` and ``d_rp``. The poll's MRR issues at the earliest in the cycle after derating turns on, so
+every command after the MRR keeps the derated spacing from every command before it. Each turn-on delays a
+waiting command by at most the largest adder.
+
+For verification the rule reads as follows. From an MRR of MR4 whose code has DERATE in its table entry until
+the next MRR of MR4 to that rank, every pair of commands of the rank that the five rules govern, with the
+second command in this span, is spaced by at least the derated value.
 
 Power-down and self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -671,6 +694,53 @@ from a full interval with a debt of one full refresh (one unit in all-bank mode,
 MR4 is polled first, as a forced poll, when polling is on. The refresh owed by the exit is paid first and makes
 the refresh forced, but until it is paid it counts neither toward REF_OVERDUE nor toward the saturation at 15,
 because the device leaves self-refresh fully refreshed.
+
+Switch dispatch
+~~~~~~~~~~~~~~~
+
+A frequency change, a PHY update and a software start whose script quiesces hold refresh from their dispatch
+(see `Quiesce and bus ownership`_), and a switch script pays refresh debt only once it owns the buses. So that
+no rank reaches ``POSTPONE_MAX`` in between, the sequencer dispatches such an event only in a cycle in which
+every rank of both channels is ready for it. Until then the event waits while traffic and refresh go on. The
+wait is not part of the blackout, which starts at the QUIESCE request.
+
+Each rank's readiness uses the values below, in cycles of the active set point.
+
+===== ========================================================================================================
+Value Definition
+===== ========================================================================================================
+*W*   max(``rfc_ab``, ``xsr``) + 128, the window from dispatch to the script's first refresh of the rank
+*I*   the rank's refresh interval after MR4 scaling
+*E*   the least *k* from 1 to 8 with *k* x *I* >= *W*, else 9. It counts the expiries that can fall into *W*.
+*T*   ``POSTPONE_MAX`` - 1 - *E*, but not below -``PULLIN_MAX``
+*L*   max(``ras`` + ``d_ras``, ``rcd`` + ``d_rcd`` + ``wtp``, ``rfc_pb``, ``rfc_ab``, ``pbr2pbr``) + ``rp_ab`` +
+      ``d_rp`` + 32
+===== ========================================================================================================
+
+A rank is ready when refresh has not started, when it is in self-refresh, or when its debt, units owed by a
+self-refresh exit included, is at most *T*. A channel is not ready for 8 cycles after an MR4 result of any of
+its ranks, while *E* follows the new rate.
+
+While an event waits, every rank whose debt is above max(*T* - 1, -``PULLIN_MAX``) refreshes as forced. It
+issues REFab in all-bank mode. In per-bank mode it issues REFab while its debt is above zero, each paying up
+to eight units, and REFpb below that. A rank that has become ready stays ready for the rest of the wait when
+*L* is below *I*. The wait starts in the cycle in which the event is the next to be dispatched and the
+sequencer is idle. Each forced refresh of the wait issues within *L* cycles of the later of that cycle and the
+channel's previous forced refresh or forced MR4 poll. The event is therefore dispatched within *n* x *L* + 8
+cycles of the start of the wait, where *n* is the largest number of forced refreshes that one channel needs.
+In all-bank mode that is, summed over the channel's ranks, the debt less *T* at the start of the wait plus
+one, plus the expiries during the wait. In per-bank mode it is one REFab for each started eight units of
+debt above zero, and one REFpb for each unit from zero down to max(*T* - 1, -``PULLIN_MAX``), summed over the
+ranks. A high-priority read that meets these forced refreshes is counted as meeting a frequency switch.
+
+Dispatch keeps the debt of every rank below ``POSTPONE_MAX`` until the script's first refresh of the rank, so
+no REF_OVERDUE is raised on the way, when these conditions hold:
+
+* The script issues its first refresh of each rank within 48 cycles of the second quiesce grant. The
+  reference switch scripts issue a REFab to both ranks as their third command.
+* *E* is at most 8 and ``POSTPONE_MAX`` - 1 - *E* is at least -``PULLIN_MAX``.
+* No MR4 result with a shorter interval is taken between dispatch and the quiesce request. A poll can still
+  issue in that span.
 
 Errors and interrupts
 ---------------------
