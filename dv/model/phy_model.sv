@@ -314,6 +314,11 @@ module phy_model
       request_q <= phyupd_request;
       phyupd_ack_q <= phy_phyupd_ack;
 
+      // the controller parks the set point at 0 through its reset
+      if (!ctrl_rst_n && phy_init_freq !== '0) begin
+        violation("init_freq_reset", -1, $sformatf("phy_init_freq %0d during the controller reset", phy_init_freq));
+      end
+
       // frequency change
       if (phy_init_start && start_q && phy_init_freq != fc_target && fc_state == FC_BUSY) begin
         violation("init_freq_changed", -1, "phy_init_freq changed while phy_init_start was high");

@@ -132,11 +132,219 @@ task automatic test_seq_illegal_cas();
   end
 endtask
 
+// bring-up after a reset in mid-switch: the initialization script first brings the phy to set point 0
+localparam int INIT_PRELUDE = 'h3e0;
+
+task automatic bring_up_from_any_sp();
+  logic [TBANK_WORDS-1:0][31:0] words;
+  logic [31:0] prelude[$];
+  load_image(image_file);
+  prelude = '{uc_word(OP_QUIESCE), {4'(OP_PHY), 2'(PHY_FREQ), 2'd0, 14'd0, 10'(INIT_PRELUDE + 4)},
+              {4'(OP_BR), 4'(COND_ALWAYS), 14'd0, 10'(entry_init + 1)}, uc_word(OP_END, 1)};
+  reg_write(REG_UC_ADDR, 32'(INIT_PRELUDE));
+  foreach (prelude[i]) reg_write(REG_UC_DATA, prelude[i]);
+  for (int sp = 1; sp < NUM_SP; sp++) begin
+    words = tbank_words(profile(sp));
+    for (int w = 0; w < TBANK_WORDS; w++) begin
+      reg_write(REG_TBANK0 + APB_ADDR_W'(sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), words[w]);
+    end
+    tim_bank[sp] = profile(sp);
+  end
+  reg_write(REG_SEQ_START, 32'(INIT_PRELUDE));
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(entry_fc[1]), 6'd0, 10'(entry_fc[0])});
+  reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(entry_fc[2])});
+  reg_write(REG_CTRL, 32'h0);
+  reg_write(REG_SEQ_CTRL, 32'h1);
+  wait_seq_idle();
+  reg_write(REG_CTRL, 32'h1);
+endtask
+
+// count of one command on both channels
+function automatic int cmds_of(cmd_e kind);
+  return cmd_count[0][kind] + cmd_count[1][kind];
+endfunction
+
+// reset with the responses and requests of the old run dropped
+task automatic reset_now();
+  bg_run = 0;
+  rst_n <= 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    ar_req[p].delete();
+    aw_req[p].delete();
+  end
+
+  // the models drop their state only once the bus-functional models see the reset, so that a beat taken at
+  // the edge before it is still counted
+  repeat (8) @(posedge clk);
+  ref_model.reset();
+  sent = 0;
+  ref_model.reads_done = 0;
+  ref_model.writes_done = 0;
+  map_cfg_reset();
+  for (int sp = 0; sp < NUM_SP; sp++) tim_bank[sp] = profile(0);
+  active_sp = 0;
+  rst_n <= 1;
+  @(posedge clk);
+  fc_rsp_abort_q.delete();
+  fc_rsp_fault_q.delete();
+  fc_rsp_cycle_q.delete();
+  for (int ch = 0; ch < NUM_CH; ch++) first_traffic_after[ch] = -1;
+endtask
+
+typedef enum int {
+  RST_QUIESCE,
+  RST_BEFORE_SWAP,
+  RST_AFTER_SWAP,
+  RST_PHY_WAIT,
+  RST_PHY_OPEN,
+  RST_PHY_DONE,
+  RST_PHYUPD_ACK,
+  RST_PHYUPD_PENDING
+} reset_stage_e;
+
+// a switch to set point 1 under traffic, stopped by a reset at the given stage
+task automatic reset_at_stage(input reset_stage_e stage);
+  longint limit;
+  longint duration;
+  longint ack_cycle;
+  longint latch_cycle;
+  int mrw_seen;
+  int preab_seen;
+  bit abort;
+  bit hit;
+  logic [31:0] status;
+  bring_up();
+  prefill(34'h0020_0000, 16384);
+  background(34'h0020_0000, 16384, 48);
+  repeat (300) @(posedge clk);
+
+  if (stage == RST_PHYUPD_ACK) begin
+    phy_knobs.phyupd_cycles = 16'd400;
+    phy_knobs.phyupd_request = 1;
+    limit = cycle + 5000;
+    while (phy_phyupd_ack !== 1'b1 && cycle < limit) @(posedge clk);
+    hit = phy_phyupd_ack === 1'b1;
+    repeat (10) @(posedge clk);
+  end else begin
+    if (stage == RST_PHY_WAIT) phy_knobs.init_no_answer = 1;
+    preab_seen = cmds_of(CMD_PREAB);
+    mrw_seen = cmds_of(CMD_MRW);
+    fc_request(1);
+    limit = cycle + 5000;
+    hit = 0;
+    case (stage)
+      RST_QUIESCE: begin
+        // the script's first command is its PREab, so before it the sequencer is still quiescing
+        repeat (10) @(posedge clk);
+        hit = cmds_of(CMD_PREAB) == preab_seen && phy_init_start !== 1'b1;
+      end
+      RST_BEFORE_SWAP: begin
+        while (cmds_of(CMD_MRW) < mrw_seen + 6 && cycle < limit) @(posedge clk);
+        hit = cmds_of(CMD_MRW) >= mrw_seen + 6 && phy_init_start !== 1'b1;
+      end
+      RST_AFTER_SWAP: begin
+        // the swap-marked MR13 is the script's last MRW before its phy handshake
+        while (cmds_of(CMD_MRW) < mrw_seen + 18 && cycle < limit) @(posedge clk);
+        hit = cmds_of(CMD_MRW) >= mrw_seen + 18 && phy_init_start !== 1'b1;
+      end
+      RST_PHY_WAIT: begin
+        while (phy_init_start !== 1'b1 && cycle < limit) @(posedge clk);
+        repeat (5) @(posedge clk);
+        hit = phy_init_start === 1'b1 && phy_init_complete === 1'b1;
+      end
+      RST_PHY_OPEN: begin
+        while (phy_init_complete !== 1'b0 && cycle < limit) @(posedge clk);
+        repeat (5) @(posedge clk);
+        hit = phy_init_start === 1'b1 && phy_init_complete === 1'b0;
+      end
+      RST_PHY_DONE: begin
+        while (phy_init_complete !== 1'b0 && cycle < limit) @(posedge clk);
+        while (phy_init_complete !== 1'b1 && cycle < limit) @(posedge clk);
+        hit = phy_init_start === 1'b1 && phy_init_complete === 1'b1;
+      end
+      RST_PHYUPD_PENDING: begin
+        // a phy update that rises during the switch waits for it, and is still pending at the reset
+        while (phy_init_start !== 1'b1 && cycle < limit) @(posedge clk);
+        phy_knobs.phyupd_request = 1;
+        repeat (4) @(posedge clk);
+        hit = phy_phyupd_req === 1'b1 && phy_phyupd_ack !== 1'b1;
+      end
+      default: ;
+    endcase
+  end
+  if (!hit) tb_error($sformatf("reset stage %s not reached", stage.name()));
+  $display("%0d: reset at stage %s, phy_init_start %b phy_init_complete %b phy_phyupd_req %b phy_clock_sp %0d",
+           cycle, stage.name(), phy_init_start, phy_init_complete, phy_phyupd_req, clock_sp);
+  reset_now();
+  phy_knobs.init_no_answer = 0;
+  phy_knobs.phyupd_request = 0;
+
+  // a phy update that was high across the reset waits for the first software start
+  if (stage inside {RST_PHYUPD_ACK, RST_PHYUPD_PENDING}) begin
+    if (phy_phyupd_req !== 1'b1) tb_error("phy update request not kept across the reset");
+    ack_cycle = -1;
+    latch_cycle = -1;
+    fork
+      begin
+        longint stop;
+        int mpc_base;
+        stop = cycle + 60000;
+        mpc_base = cmds_of(CMD_MPC);
+        while (phy_phyupd_ack !== 1'b1 && cycle < stop) begin
+          @(posedge clk);
+          if (latch_cycle < 0 && cmds_of(CMD_MPC) >= mpc_base + 2 * NUM_CH) latch_cycle = cycle;
+        end
+        if (phy_phyupd_ack === 1'b1) ack_cycle = cycle;
+      end
+    join_none
+  end
+  bring_up_from_any_sp();
+  check_active_sp(0);
+  if (stage inside {RST_PHYUPD_ACK, RST_PHYUPD_PENDING}) begin
+    limit = cycle + 5000;
+    while (ack_cycle < 0 && cycle < limit) @(posedge clk);
+    if (ack_cycle < 0) tb_error("phy update request from before the reset never acknowledged");
+    else if (latch_cycle < 0 || ack_cycle < latch_cycle) begin
+      tb_error($sformatf("phy update acknowledged at %0d, before the initialization script ended (ZQ latch at %0d)",
+                         ack_cycle, latch_cycle));
+    end
+    limit = cycle + 5000;
+    while (phy_phyupd_req === 1'b1 && cycle < limit) @(posedge clk);
+    if (phy_phyupd_req === 1'b1) tb_error("phy update not completed after the reset");
+    phy_knobs.phyupd_cycles = 16'd16;
+  end
+
+  // a switch each way and random traffic against the reset device models
+  prefill(34'h0020_0000, 16384);
+  background(34'h0020_0000, 16384, 48);
+  repeat (300) @(posedge clk);
+  switch_to(1, duration, abort);
+  if (abort) tb_error($sformatf("switch after a reset at stage %s aborted", stage.name()));
+  check_active_sp(1);
+  repeat (500) @(posedge clk);
+  switch_to(0, duration, abort);
+  if (abort) tb_error($sformatf("switch back after a reset at stage %s aborted", stage.name()));
+  repeat (500) @(posedge clk);
+  background_stop();
+  check_active_sp(0);
+  reg_read(REG_STATUS, status);
+  if (status[3]) tb_error("sequencer halted after the reset");
+  if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
+endtask
+
 task automatic run_test_review(input string name, output bit found);
   found = 1'b1;
   case (name)
     "ar_outstanding_hp": test_ar_outstanding_hp();
     "seq_illegal_cas": test_seq_illegal_cas();
+    "reset_switch_quiesce": reset_at_stage(RST_QUIESCE);
+    "reset_switch_before_swap": reset_at_stage(RST_BEFORE_SWAP);
+    "reset_switch_after_swap": reset_at_stage(RST_AFTER_SWAP);
+    "reset_switch_phy_wait": reset_at_stage(RST_PHY_WAIT);
+    "reset_switch_phy_open": reset_at_stage(RST_PHY_OPEN);
+    "reset_switch_phy_done": reset_at_stage(RST_PHY_DONE);
+    "reset_phyupd_ack": reset_at_stage(RST_PHYUPD_ACK);
+    "reset_phyupd_pending": reset_at_stage(RST_PHYUPD_PENDING);
     default: found = 1'b0;
   endcase
 endtask
