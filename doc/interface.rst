@@ -271,6 +271,42 @@ ID with an older best-effort read, self-refresh exit, and a frequency switch.
 When R data of several IDs is ready on a port, high-priority reads are sent first and the others in round
 robin. R changes to another ID only at a 32-byte address boundary, for error bursts as well as for data.
 
+Outstanding transactions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port accepts 32 reads of any mix of classes and 16 writes. A read holds an entry of the port's AR table,
+which has 36 entries, from its AR handshake until its last beat enters the R output stage. That stage holds
+two beats, the one on ``s_axi_rdata`` and the one behind it, so while R is stalled a port can have up to two
+reads more outstanding on the bus than its table holds. A write holds an entry of the port's AW table, which
+has 16 entries, from its AW handshake until its B handshake.
+
+================= =================================================================================
+Signal            High when
+================= =================================================================================
+``s_axi_arready`` fewer than 32 AR entries are held and the read is best effort, or fewer than 36
+                  entries are held and the read is high priority
+``s_axi_awready`` fewer than 16 AW entries are held
+``s_axi_wready``  the beat belongs to a burst whose AW handshake was in an earlier cycle, and the burst
+                  has an error response or the channel queue of the beat takes it in this cycle
+================= =================================================================================
+
+Best-effort reads therefore never hold more than 32 entries, and a high-priority read is accepted whenever
+the port holds fewer than four high-priority reads, apart from the one cycle noted below. A port that holds 32
+best-effort reads still takes four high-priority reads.
+
+If the last beat of a read enters the R output stage at the end of cycle *t*, its entry is held up to cycle
+*t* + 1 and free from *t* + 2. With ``s_axi_rready`` high, *t* + 2 is no later than the cycle of the read's last
+R handshake. When all 36 entries are held in cycle *t* + 1, ``s_axi_arready`` stays low in cycle *t* + 2 as
+well. An AW entry freed by a B handshake takes a new write in the next cycle.
+
+``s_axi_arready`` depends on ``s_axi_arqos`` in the same cycle, through its compare with ``QOS_THR``, and on no
+other AR signal. This path from input to output must be timed by the integrator. It cannot be removed because
+a port that holds 32 best-effort reads must refuse a best-effort read and take a high-priority one in the same
+state. ``s_axi_wready`` depends in the same cycle on ``s_axi_wvalid`` of this port and of the other ports,
+through the W arbitration of the channel queues, and for a burst without error it is high only together with
+``s_axi_wvalid``. Apart from the reset, ``s_axi_awready``, ``s_axi_rvalid`` and ``s_axi_bvalid`` depend only on
+registers.
+
 Ordering
 ~~~~~~~~
 

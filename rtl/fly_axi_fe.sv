@@ -49,7 +49,7 @@ module fly_axi_fe
 );
 
   localparam int PAGE_W = 12;
-  localparam int AR_IDX_W = $clog2(AR_DEPTH);
+  localparam int AR_IDX_W = $clog2(AR_ENTRIES);
 
   // grants for this port
   logic [   NUM_CH-1:0][NUM_LANES-1:0] rd_grant;
@@ -65,58 +65,58 @@ module fly_axi_fe
   end
 
   // read side
-  logic                                                     ar_hp;
-  logic                                                     ar_out_of_range;
-  logic [   PAGE_W-1:0]                                     ar_wrap_mask;
-  logic [          1:0]                                     ar_resp;
-  logic                                                     ar_ready;
-  logic                                                     ar_fire;
-  logic [ AR_IDX_W-1:0]                                     ar_idx;
-  logic                                                     ar_split_free;
+  logic                                                      ar_hp;
+  logic                                                      ar_out_of_range;
+  logic [    PAGE_W-1:0]                                     ar_wrap_mask;
+  logic [           1:0]                                     ar_resp;
+  logic                                                      ar_ready;
+  logic                                                      ar_fire;
+  logic [  AR_IDX_W-1:0]                                     ar_idx;
+  logic                                                      ar_split_free;
 
-  logic [ AR_DEPTH-1:0][          AXI_ID_W-1:0]             ent_id;
-  logic [ AR_DEPTH-1:0][        AXI_ADDR_W-1:0]             ent_addr;
-  logic [ AR_DEPTH-1:0][PAGE_W-CHUNK_OFS_W-1:0]             ent_chunk;
-  logic [ AR_DEPTH-1:0][         AXI_LEN_W-1:0]             ent_len;
-  logic [ AR_DEPTH-1:0][                   2:0]             ent_size;
-  logic [ AR_DEPTH-1:0][            PAGE_W-1:0]             ent_wrap_mask;
-  logic [ AR_DEPTH-1:0]                                     ent_hp;
-  logic [ AR_DEPTH-1:0][                   1:0]             ent_resp;
-  logic [ AR_DEPTH-1:0]                                     ent_split_ok;
+  logic [AR_ENTRIES-1:0][          AXI_ID_W-1:0]             ent_id;
+  logic [AR_ENTRIES-1:0][        AXI_ADDR_W-1:0]             ent_addr;
+  logic [AR_ENTRIES-1:0][PAGE_W-CHUNK_OFS_W-1:0]             ent_chunk;
+  logic [AR_ENTRIES-1:0][         AXI_LEN_W-1:0]             ent_len;
+  logic [AR_ENTRIES-1:0][                   2:0]             ent_size;
+  logic [AR_ENTRIES-1:0][            PAGE_W-1:0]             ent_wrap_mask;
+  logic [AR_ENTRIES-1:0]                                     ent_hp;
+  logic [AR_ENTRIES-1:0][                   1:0]             ent_resp;
+  logic [AR_ENTRIES-1:0]                                     ent_split_ok;
 
-  logic [NUM_LANES-1:0]                                     cand_valid;
-  logic [NUM_LANES-1:0][          AR_IDX_W-1:0]             cand_idx;
-  logic [NUM_LANES-1:0][          AR_DEPTH-1:0]             cand_pick;
-  logic [NUM_LANES-1:0]                                     new_valid;
-  logic [NUM_LANES-1:0]                                     take;
-  logic [NUM_LANES-1:0]                                     take_new;
-  logic [NUM_LANES-1:0]                                     form;
-  logic [NUM_LANES-1:0][          AXI_ID_W-1:0]             form_id;
-  logic [NUM_LANES-1:0][              CH_W-1:0]             form_ch;
-  logic [NUM_LANES-1:0][            SLOT_W-1:0]             form_slot;
-  logic [NUM_LANES-1:0]                                     form_half;
-  logic [NUM_LANES-1:0]                                     done;
-  logic [NUM_LANES-1:0][          AR_IDX_W-1:0]             done_idx;
-  logic [NUM_LANES-1:0][            NUM_CH-1:0]             slot_ok;
-  logic [NUM_LANES-1:0][            NUM_CH-1:0][SLOT_W-1:0] slot_idx;
+  logic [ NUM_LANES-1:0]                                     cand_valid;
+  logic [ NUM_LANES-1:0][          AR_IDX_W-1:0]             cand_idx;
+  logic [ NUM_LANES-1:0][        AR_ENTRIES-1:0]             cand_pick;
+  logic [ NUM_LANES-1:0]                                     new_valid;
+  logic [ NUM_LANES-1:0]                                     take;
+  logic [ NUM_LANES-1:0]                                     take_new;
+  logic [ NUM_LANES-1:0]                                     form;
+  logic [ NUM_LANES-1:0][          AXI_ID_W-1:0]             form_id;
+  logic [ NUM_LANES-1:0][              CH_W-1:0]             form_ch;
+  logic [ NUM_LANES-1:0][            SLOT_W-1:0]             form_slot;
+  logic [ NUM_LANES-1:0]                                     form_half;
+  logic [ NUM_LANES-1:0]                                     done;
+  logic [ NUM_LANES-1:0][          AR_IDX_W-1:0]             done_idx;
+  logic [ NUM_LANES-1:0][            NUM_CH-1:0]             slot_ok;
+  logic [ NUM_LANES-1:0][            NUM_CH-1:0][SLOT_W-1:0] slot_idx;
 
-  logic                                                     free_valid;
-  logic [ AR_IDX_W-1:0]                                     free_idx;
-  logic                                                     chunk_sent;
-  logic [     CH_W-1:0]                                     chunk_sent_ch;
-  logic [   SLOT_W-1:0]                                     chunk_sent_slot;
-  logic                                                     r_valid;
-  logic                                                     b_valid;
-  logic                                                     aw_ready;
-  logic                                                     w_ready;
+  logic                                                      free_valid;
+  logic [  AR_IDX_W-1:0]                                     free_idx;
+  logic                                                      chunk_sent;
+  logic [      CH_W-1:0]                                     chunk_sent_ch;
+  logic [    SLOT_W-1:0]                                     chunk_sent_slot;
+  logic                                                      r_valid;
+  logic                                                      b_valid;
+  logic                                                      aw_ready;
+  logic                                                      w_ready;
 
   // write side
-  logic                                                     aw_out_of_range;
-  logic [   PAGE_W-1:0]                                     aw_wrap_mask;
-  logic [          1:0]                                     aw_resp;
+  logic                                                      aw_out_of_range;
+  logic [    PAGE_W-1:0]                                     aw_wrap_mask;
+  logic [           1:0]                                     aw_resp;
 
   // lock, cache and prot change nothing, writes carry no class, and w beats are counted by len
-  logic                                                     unused_inputs;
+  logic                                                      unused_inputs;
   assign unused_inputs = ^{
     s_axi_awlock,
     s_axi_awcache,
@@ -268,7 +268,7 @@ module fly_axi_fe
     .release_slot (rret.release_slot)
   );
 
-  for (genvar e = 0; e < AR_DEPTH; e++) begin : g_ent
+  for (genvar e = 0; e < AR_ENTRIES; e++) begin : g_ent
     assign ent_chunk[e] = ent_addr[e][PAGE_W-1:CHUNK_OFS_W];
   end
 

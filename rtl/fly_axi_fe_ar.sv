@@ -2,7 +2,7 @@ module fly_axi_fe_ar
   import fly_pkg::*;
 #(
   localparam int PAGE_W = 12,
-  localparam int AR_IDX_W = $clog2(AR_DEPTH),
+  localparam int AR_IDX_W = $clog2(AR_ENTRIES),
   localparam int IDS = 2 ** AXI_ID_W
 ) (
   input logic clk,
@@ -22,61 +22,68 @@ module fly_axi_fe_ar
   output logic                  ar_split_free,
 
   // table contents
-  output logic [AR_DEPTH-1:0][  AXI_ID_W-1:0] ent_id,
-  output logic [AR_DEPTH-1:0][AXI_ADDR_W-1:0] ent_addr,
-  output logic [AR_DEPTH-1:0][ AXI_LEN_W-1:0] ent_len,
-  output logic [AR_DEPTH-1:0][           2:0] ent_size,
-  output logic [AR_DEPTH-1:0][    PAGE_W-1:0] ent_wrap_mask,
-  output logic [AR_DEPTH-1:0]                 ent_hp,
-  output logic [AR_DEPTH-1:0][           1:0] ent_resp,
-  output logic [AR_DEPTH-1:0]                 ent_split_ok,
+  output logic [AR_ENTRIES-1:0][  AXI_ID_W-1:0] ent_id,
+  output logic [AR_ENTRIES-1:0][AXI_ADDR_W-1:0] ent_addr,
+  output logic [AR_ENTRIES-1:0][ AXI_LEN_W-1:0] ent_len,
+  output logic [AR_ENTRIES-1:0][           2:0] ent_size,
+  output logic [AR_ENTRIES-1:0][    PAGE_W-1:0] ent_wrap_mask,
+  output logic [AR_ENTRIES-1:0]                 ent_hp,
+  output logic [AR_ENTRIES-1:0][           1:0] ent_resp,
+  output logic [AR_ENTRIES-1:0]                 ent_split_ok,
 
   // splitter lanes
-  output logic [NUM_LANES-1:0]               cand_valid,
-  output logic [NUM_LANES-1:0][AR_IDX_W-1:0] cand_idx,
-  output logic [NUM_LANES-1:0][AR_DEPTH-1:0] cand_pick,
-  input  logic [NUM_LANES-1:0]               take,
-  input  logic [NUM_LANES-1:0]               take_new,
-  input  logic [NUM_LANES-1:0]               done,
-  input  logic [NUM_LANES-1:0][AR_IDX_W-1:0] done_idx,
+  output logic [NUM_LANES-1:0]                 cand_valid,
+  output logic [NUM_LANES-1:0][  AR_IDX_W-1:0] cand_idx,
+  output logic [NUM_LANES-1:0][AR_ENTRIES-1:0] cand_pick,
+  input  logic [NUM_LANES-1:0]                 take,
+  input  logic [NUM_LANES-1:0]                 take_new,
+  input  logic [NUM_LANES-1:0]                 done,
+  input  logic [NUM_LANES-1:0][  AR_IDX_W-1:0] done_idx,
 
   // entry retired by the read return
   input logic                free_valid,
   input logic [AR_IDX_W-1:0] free_idx
 );
 
-  localparam int CNT_W = $clog2(AR_DEPTH + 1);
+  localparam int CNT_W = $clog2(AR_ENTRIES + 1);
+  localparam int SPAN = 2 ** AR_IDX_W;
   localparam int LANE_BE = 0;
   localparam int LANE_HP = 1;
 
-  logic [ AR_DEPTH-1:0]               ent_valid;
-  logic [ AR_DEPTH-1:0]               ent_taken;
-  logic [ AR_DEPTH-1:0]               ent_link;
-  logic [ AR_DEPTH-1:0][AR_IDX_W-1:0] ent_next;
-  logic [ AR_DEPTH-1:0][AR_DEPTH-1:0] older;
-  logic [    CNT_W-1:0]               used;
-  logic                               alloc_valid;
-  logic [ AR_IDX_W-1:0]               alloc_idx;
-  logic [ AR_DEPTH-1:0]               in_use;
-  logic [ AR_IDX_W-1:0]               idle_idx;
-  logic [ AR_IDX_W-1:0]               after_idx;
+  logic [AR_ENTRIES-1:0]                 ent_valid;
+  logic [AR_ENTRIES-1:0]                 ent_taken;
+  logic [AR_ENTRIES-1:0]                 ent_link;
+  logic [AR_ENTRIES-1:0][  AR_IDX_W-1:0] ent_next;
+  logic [AR_ENTRIES-1:0][AR_ENTRIES-1:0] older;
+  logic [     CNT_W-1:0]                 used;
+  logic [     CNT_W-1:0]                 used_next;
+  logic                                  be_room;
+  logic                                  alloc_valid;
+  logic [  AR_IDX_W-1:0]                 alloc_idx;
+  logic [AR_ENTRIES-1:0]                 in_use;
+  logic [  AR_IDX_W-1:0]                 idle_idx;
+  logic [  AR_IDX_W-1:0]                 after_idx;
 
-  logic [      IDS-1:0]               split_busy;
-  logic [      IDS-1:0][AR_IDX_W-1:0] split_tail;
+  logic [       IDS-1:0]                 split_busy;
+  logic [       IDS-1:0][  AR_IDX_W-1:0] split_tail;
 
-  logic                               fire;
-  logic                               new_dram;
-  logic [NUM_LANES-1:0]               new_done;
-  logic                               append;
-  logic                               tail_done;
-  logic [NUM_LANES-1:0]               old_done;
-  logic [NUM_LANES-1:0][AXI_ID_W-1:0] done_id;
+  logic                                  fire;
+  logic                                  new_dram;
+  logic [ NUM_LANES-1:0]                 new_done;
+  logic                                  append;
+  logic                                  tail_done;
+  logic [ NUM_LANES-1:0]                 old_done;
+  logic [ NUM_LANES-1:0][  AXI_ID_W-1:0] done_id;
 
-  logic [ AR_DEPTH-1:0]               ent_dram;
-  logic [NUM_LANES-1:0][AR_DEPTH-1:0] cand;
+  logic [      SPAN-1:0][  AXI_ID_W-1:0] id_at;
+  logic [      SPAN-1:0]                 link_at;
+  logic [      SPAN-1:0][  AR_IDX_W-1:0] next_at;
 
-  // admission, four entries held back for the high-priority class
-  assign ar_ready = alloc_valid && (ar_hp || (used < CNT_W'(AR_DEPTH - AR_HP_RSV)));
+  logic [AR_ENTRIES-1:0]                 ent_dram;
+  logic [ NUM_LANES-1:0][AR_ENTRIES-1:0] cand;
+
+  // admission, best effort up to AR_DEPTH entries and high priority into any free one
+  assign ar_ready = alloc_valid && (ar_hp || be_room);
   assign fire = ar_valid && ar_ready;
   assign ar_idx = alloc_idx;
 
@@ -87,7 +94,7 @@ module fly_axi_fe_ar
     in_use[alloc_idx] = 1'b1;
     idle_idx = '0;
     after_idx = '0;
-    for (int e = AR_DEPTH - 1; e >= 0; e--) begin
+    for (int e = AR_ENTRIES - 1; e >= 0; e--) begin
       if (!ent_valid[e]) begin
         idle_idx = AR_IDX_W'(e);
       end
@@ -107,6 +114,21 @@ module fly_axi_fe_ar
     end
   end
 
+  assign used_next = used + CNT_W'(fire) - CNT_W'(free_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      be_room <= 1'b1;
+    end else begin
+      be_room <= (used_next < CNT_W'(AR_DEPTH));
+    end
+  end
+
+  // indexed reads see the table padded to the index range with zeros
+  assign id_at = (SPAN * AXI_ID_W)'(ent_id);
+  assign link_at = SPAN'(ent_link);
+  assign next_at = (SPAN * AR_IDX_W)'(ent_next);
+
   // per-id split order
   assign ar_split_free = !split_busy[ar_id];
   assign new_dram = (ar_resp == 2'b00);
@@ -115,7 +137,7 @@ module fly_axi_fe_ar
     for (int l = 0; l < NUM_LANES; l++) begin
       new_done[l] = done[l] && fire && (done_idx[l] == ar_idx);
       old_done[l] = done[l] && !new_done[l];
-      done_id[l]  = ent_id[done_idx[l]];
+      done_id[l]  = id_at[done_idx[l]];
     end
   end
 
@@ -129,7 +151,7 @@ module fly_axi_fe_ar
       split_busy <= '0;
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (old_done[l] && !ent_link[done_idx[l]]) begin
+        if (old_done[l] && !link_at[done_idx[l]]) begin
           split_busy[done_id[l]] <= 1'b0;
         end
       end
@@ -156,7 +178,7 @@ module fly_axi_fe_ar
       ent_split_ok <= '0;
       used <= '0;
     end else begin
-      used <= used + CNT_W'(fire) - CNT_W'(free_valid);
+      used <= used_next;
 
       if (free_valid) begin
         ent_valid[free_idx] <= 1'b0;
@@ -166,8 +188,8 @@ module fly_axi_fe_ar
         if (take[l]) begin
           ent_taken[cand_idx[l]] <= 1'b1;
         end
-        if (old_done[l] && ent_link[done_idx[l]]) begin
-          ent_split_ok[ent_next[done_idx[l]]] <= 1'b1;
+        if (old_done[l] && link_at[done_idx[l]]) begin
+          ent_split_ok[next_at[done_idx[l]]] <= 1'b1;
         end
       end
 
@@ -210,7 +232,7 @@ module fly_axi_fe_ar
     if (!rst_n) begin
       older <= '0;
     end else if (fire) begin
-      for (int e = 0; e < AR_DEPTH; e++) begin
+      for (int e = 0; e < AR_ENTRIES; e++) begin
         older[e][ar_idx] <= 1'b0;
       end
       older[ar_idx] <= ent_valid;
@@ -219,7 +241,7 @@ module fly_axi_fe_ar
 
   // oldest waiting burst per lane
   always_comb begin
-    for (int e = 0; e < AR_DEPTH; e++) begin
+    for (int e = 0; e < AR_ENTRIES; e++) begin
       ent_dram[e] = (ent_resp[e] == 2'b00);
       cand[LANE_BE][e] = ent_valid[e] && !ent_taken[e] && ent_dram[e] && !ent_hp[e];
       cand[LANE_HP][e] = ent_valid[e] && !ent_taken[e] && ent_dram[e] && ent_hp[e]
@@ -228,7 +250,7 @@ module fly_axi_fe_ar
     for (int l = 0; l < NUM_LANES; l++) begin
       cand_valid[l] = |cand[l];
       cand_idx[l]   = '0;
-      for (int e = 0; e < AR_DEPTH; e++) begin
+      for (int e = 0; e < AR_ENTRIES; e++) begin
         cand_pick[l][e] = cand[l][e] && !(|(cand[l] & older[e]));
         if (cand_pick[l][e]) begin
           cand_idx[l] = AR_IDX_W'(e);

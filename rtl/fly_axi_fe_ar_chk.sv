@@ -1,22 +1,22 @@
 module fly_axi_fe_ar_chk
   import fly_pkg::*;
 (
-  input logic                                                clk,
-  input logic                                                rst_n,
-  input logic                                                fire,
-  input logic [  $clog2(AR_DEPTH)-1:0]                       ar_idx,
-  input logic [          AR_DEPTH-1:0]                       ent_valid,
-  input logic [          AR_DEPTH-1:0]                       ent_taken,
-  input logic [          AR_DEPTH-1:0]                       ent_hp,
-  input logic [          AR_DEPTH-1:0]                       ent_split_ok,
-  input logic [$clog2(AR_DEPTH+1)-1:0]                       used,
-  input logic [         NUM_LANES-1:0]                       cand_valid,
-  input logic [         NUM_LANES-1:0][$clog2(AR_DEPTH)-1:0] cand_idx,
-  input logic [         NUM_LANES-1:0]                       take,
-  input logic [         NUM_LANES-1:0]                       old_done,
-  input logic [         NUM_LANES-1:0][$clog2(AR_DEPTH)-1:0] done_idx,
-  input logic                                                free_valid,
-  input logic [  $clog2(AR_DEPTH)-1:0]                       free_idx
+  input logic                                                    clk,
+  input logic                                                    rst_n,
+  input logic                                                    fire,
+  input logic [  $clog2(AR_ENTRIES)-1:0]                         ar_idx,
+  input logic [          AR_ENTRIES-1:0]                         ent_valid,
+  input logic [          AR_ENTRIES-1:0]                         ent_taken,
+  input logic [          AR_ENTRIES-1:0]                         ent_hp,
+  input logic [          AR_ENTRIES-1:0]                         ent_split_ok,
+  input logic [$clog2(AR_ENTRIES+1)-1:0]                         used,
+  input logic [           NUM_LANES-1:0]                         cand_valid,
+  input logic [           NUM_LANES-1:0][$clog2(AR_ENTRIES)-1:0] cand_idx,
+  input logic [           NUM_LANES-1:0]                         take,
+  input logic [           NUM_LANES-1:0]                         old_done,
+  input logic [           NUM_LANES-1:0][$clog2(AR_ENTRIES)-1:0] done_idx,
+  input logic                                                    free_valid,
+  input logic [  $clog2(AR_ENTRIES)-1:0]                         free_idx
 );
 
   default clocking cb @(posedge clk);
@@ -24,7 +24,7 @@ module fly_axi_fe_ar_chk
   default disable iff (!rst_n); a_used :
   assert property (used == $countones(ent_valid));
   a_be_limit :
-  assert property ($countones(ent_valid & ~ent_hp) <= AR_DEPTH - AR_HP_RSV);
+  assert property ($countones(ent_valid & ~ent_hp) <= AR_DEPTH);
   a_alloc_free :
   assert property (fire |-> !ent_valid[ar_idx]);
   a_retire_valid :

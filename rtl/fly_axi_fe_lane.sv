@@ -3,22 +3,22 @@ module fly_axi_fe_lane
 #(
   parameter int LANE = 0,
   localparam int PAGE_W = 12,
-  localparam int AR_IDX_W = $clog2(AR_DEPTH)
+  localparam int AR_IDX_W = $clog2(AR_ENTRIES)
 ) (
   input logic clk,
   input logic rst_n,
   input cfg_t cfg,
 
   // next burst of this class in the table
-  input logic                                cand_valid,
-  input logic [AR_IDX_W-1:0]                 cand_idx,
-  input logic [AR_DEPTH-1:0]                 cand_pick,
-  input logic [AR_DEPTH-1:0][  AXI_ID_W-1:0] ent_id,
-  input logic [AR_DEPTH-1:0][AXI_ADDR_W-1:0] ent_addr,
-  input logic [AR_DEPTH-1:0][ AXI_LEN_W-1:0] ent_len,
-  input logic [AR_DEPTH-1:0][           2:0] ent_size,
-  input logic [AR_DEPTH-1:0][    PAGE_W-1:0] ent_wrap_mask,
-  input logic [AR_DEPTH-1:0]                 ent_split_ok,
+  input logic                                  cand_valid,
+  input logic [  AR_IDX_W-1:0]                 cand_idx,
+  input logic [AR_ENTRIES-1:0]                 cand_pick,
+  input logic [AR_ENTRIES-1:0][  AXI_ID_W-1:0] ent_id,
+  input logic [AR_ENTRIES-1:0][AXI_ADDR_W-1:0] ent_addr,
+  input logic [AR_ENTRIES-1:0][ AXI_LEN_W-1:0] ent_len,
+  input logic [AR_ENTRIES-1:0][           2:0] ent_size,
+  input logic [AR_ENTRIES-1:0][    PAGE_W-1:0] ent_wrap_mask,
+  input logic [AR_ENTRIES-1:0]                 ent_split_ok,
 
   // burst accepted in this cycle
   input logic                  new_valid,
@@ -51,6 +51,7 @@ module fly_axi_fe_lane
   localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
   localparam int CHUNK_NUM_W = PAGE_W - CHUNK_OFS_W;
   localparam int COUNT_W = CHUNK_OFS_W + 1;
+  localparam int SPAN = 2 ** AR_IDX_W;
 
   // splitter state
   logic                         split_active;
@@ -91,6 +92,7 @@ module fly_axi_fe_lane
   logic                         split_form;
   logic                         bypass_form;
   logic                         lane_idle;
+  logic       [       SPAN-1:0] split_ok_at;
 
   always_comb begin
     if (split_active) begin
@@ -134,8 +136,11 @@ module fly_axi_fe_lane
       | ({src_low[PAGE_W-1:CHUNK_OFS_W] + CHUNK_NUM_W'(1), {CHUNK_OFS_W{1'b0}}} & src_wrap_mask);
 
   // forming and taking bursts
+  // the split order bit padded to the index range
+  assign split_ok_at = SPAN'(ent_split_ok);
+
   assign reg_free = !rd_valid || rd_grant[rd_chunk.ch];
-  assign split_form = split_active && ent_split_ok[split_idx] && reg_free && slot_ok[map_ch];
+  assign split_form = split_active && split_ok_at[split_idx] && reg_free && slot_ok[map_ch];
   assign lane_idle = !split_active || (split_form && last_chunk);
   assign take = lane_idle && cand_valid;
   assign take_new = lane_idle && !cand_valid && new_valid && ((LANE == 0) || new_split_free);
@@ -156,7 +161,7 @@ module fly_axi_fe_lane
     table_len = '0;
     table_size = '0;
     table_wrap_mask = '0;
-    for (int e = 0; e < AR_DEPTH; e++) begin
+    for (int e = 0; e < AR_ENTRIES; e++) begin
       table_id |= ent_id[e] & {AXI_ID_W{cand_pick[e]}};
       table_addr |= ent_addr[e] & {AXI_ADDR_W{cand_pick[e]}};
       table_len |= ent_len[e] & {AXI_LEN_W{cand_pick[e]}};

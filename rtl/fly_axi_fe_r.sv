@@ -2,7 +2,7 @@ module fly_axi_fe_r
   import fly_pkg::*;
 #(
   localparam int PAGE_W = 12,
-  localparam int AR_IDX_W = $clog2(AR_DEPTH),
+  localparam int AR_IDX_W = $clog2(AR_ENTRIES),
   localparam int IDS = 2 ** AXI_ID_W,
   localparam int CHUNK_NUM_W = PAGE_W - CHUNK_OFS_W
 ) (
@@ -18,12 +18,12 @@ module fly_axi_fe_r
   input logic [  PAGE_W-1:0] ar_wrap_mask,
 
   // table contents
-  input logic [AR_DEPTH-1:0][CHUNK_NUM_W-1:0] ent_chunk,
-  input logic [AR_DEPTH-1:0][  AXI_LEN_W-1:0] ent_len,
-  input logic [AR_DEPTH-1:0][            2:0] ent_size,
-  input logic [AR_DEPTH-1:0][     PAGE_W-1:0] ent_wrap_mask,
-  input logic [AR_DEPTH-1:0]                  ent_hp,
-  input logic [AR_DEPTH-1:0][            1:0] ent_resp,
+  input logic [AR_ENTRIES-1:0][CHUNK_NUM_W-1:0] ent_chunk,
+  input logic [AR_ENTRIES-1:0][  AXI_LEN_W-1:0] ent_len,
+  input logic [AR_ENTRIES-1:0][            2:0] ent_size,
+  input logic [AR_ENTRIES-1:0][     PAGE_W-1:0] ent_wrap_mask,
+  input logic [AR_ENTRIES-1:0]                  ent_hp,
+  input logic [AR_ENTRIES-1:0][            1:0] ent_resp,
 
   // chunks as the lanes form them
   input logic [NUM_LANES-1:0]               form,
@@ -57,137 +57,159 @@ module fly_axi_fe_r
 
   localparam int CS_W = CH_W + SLOT_W;
   localparam int RECS = NUM_CH * SLOTS;
+  localparam int SPAN = 2 ** AR_IDX_W;
 
   // per-id burst list
-  logic [        IDS-1:0]                burst_busy;
-  logic [        IDS-1:0][ AR_IDX_W-1:0] burst_head;
-  logic [        IDS-1:0][ AR_IDX_W-1:0] burst_tail;
-  logic [   AR_DEPTH-1:0]                burst_link;
-  logic [   AR_DEPTH-1:0][ AR_IDX_W-1:0] burst_next;
-  logic [   AR_DEPTH-1:0][   PAGE_W-1:0] ent_second;
+  logic [        IDS-1:0]                  burst_busy;
+  logic [        IDS-1:0][   AR_IDX_W-1:0] burst_head;
+  logic [        IDS-1:0][   AR_IDX_W-1:0] burst_tail;
+  logic [ AR_ENTRIES-1:0]                  burst_link;
+  logic [ AR_ENTRIES-1:0][   AR_IDX_W-1:0] burst_next;
+  logic [ AR_ENTRIES-1:0][     PAGE_W-1:0] ent_second;
 
   // per-id chunk list over reorder slots
-  logic [        IDS-1:0]                chunk_busy;
-  logic [        IDS-1:0][     CS_W-1:0] chunk_head;
-  logic [        IDS-1:0]                chunk_head_half;
-  logic [        IDS-1:0][     CS_W-1:0] chunk_tail;
-  logic [       RECS-1:0]                rec_link;
-  logic [       RECS-1:0][     CS_W-1:0] rec_next;
-  logic [       RECS-1:0]                rec_half;
+  logic [        IDS-1:0]                  chunk_busy;
+  logic [        IDS-1:0][       CS_W-1:0] chunk_head;
+  logic [        IDS-1:0]                  chunk_head_half;
+  logic [        IDS-1:0][       CS_W-1:0] chunk_tail;
+  logic [       RECS-1:0]                  rec_link;
+  logic [       RECS-1:0][       CS_W-1:0] rec_next;
+  logic [       RECS-1:0]                  rec_half;
 
   // first beat of the next chunk of each id, with the two beats after it worked out ahead
   // and the beat count already stepped past it
-  logic [        IDS-1:0]                head_valid;
-  logic [        IDS-1:0][   PAGE_W-1:0] head_second;
-  logic [        IDS-1:0][   PAGE_W-1:0] head_third;
-  logic [        IDS-1:0][AXI_LEN_W-1:0] head_rest;
-  logic [        IDS-1:0]                head_last;
-  logic [        IDS-1:0]                head_end;
-  logic [        IDS-1:0][          2:0] head_size;
-  logic [        IDS-1:0][   PAGE_W-1:0] head_wrap_mask;
-  logic [        IDS-1:0][          1:0] head_resp;
-  logic [        IDS-1:0]                head_hp;
+  logic [        IDS-1:0]                  head_valid;
+  logic [        IDS-1:0][     PAGE_W-1:0] head_second;
+  logic [        IDS-1:0][     PAGE_W-1:0] head_third;
+  logic [        IDS-1:0][  AXI_LEN_W-1:0] head_rest;
+  logic [        IDS-1:0]                  head_last;
+  logic [        IDS-1:0]                  head_end;
+  logic [        IDS-1:0][            2:0] head_size;
+  logic [        IDS-1:0][     PAGE_W-1:0] head_wrap_mask;
+  logic [        IDS-1:0][            1:0] head_resp;
+  logic [        IDS-1:0]                  head_hp;
 
   // chunk being sent
-  logic                                  send_active;
-  logic [   AR_IDX_W-1:0]                send_idx;
-  logic [   AXI_ID_W-1:0]                send_id;
-  logic [       CS_W-1:0]                send_cs;
-  logic [     PAGE_W-1:0]                send_cur;
-  logic [     PAGE_W-1:0]                send_nxt;
-  logic [  AXI_LEN_W-1:0]                send_left;
-  logic [            2:0]                send_size;
-  logic [     PAGE_W-1:0]                send_wrap_mask;
-  logic [            1:0]                send_resp;
-  logic [   AXI_ID_W-1:0]                rr_last;
+  logic                                    send_active;
+  logic [   AR_IDX_W-1:0]                  send_idx;
+  logic [   AXI_ID_W-1:0]                  send_id;
+  logic [       CS_W-1:0]                  send_cs;
+  logic [     PAGE_W-1:0]                  send_cur;
+  logic [     PAGE_W-1:0]                  send_nxt;
+  logic [  AXI_LEN_W-1:0]                  send_left;
+  logic [            2:0]                  send_size;
+  logic [     PAGE_W-1:0]                  send_wrap_mask;
+  logic [            1:0]                  send_resp;
+  logic [   AXI_ID_W-1:0]                  rr_last;
 
   // the beat of the previous cycle, whose list updates run a cycle late
-  logic                                  past_valid;
-  logic                                  past_start;
-  logic                                  past_err;
-  logic                                  past_end;
-  logic                                  past_last;
-  logic [        IDS-1:0]                past_oh;
-  logic [   AXI_ID_W-1:0]                past_id;
-  logic [   AR_IDX_W-1:0]                past_idx;
-  logic [       CS_W-1:0]                past_cs;
-  logic [CHUNK_NUM_W-1:0]                past_chunk;
-  logic [     PAGE_W-1:0]                past_mid;
-  logic [  AXI_LEN_W-1:0]                past_left;
+  logic                                    past_valid;
+  logic                                    past_start;
+  logic                                    past_err;
+  logic                                    past_end;
+  logic                                    past_last;
+  logic [        IDS-1:0]                  past_oh;
+  logic [   AXI_ID_W-1:0]                  past_id;
+  logic [   AR_IDX_W-1:0]                  past_idx;
+  logic [       CS_W-1:0]                  past_cs;
+  logic [CHUNK_NUM_W-1:0]                  past_chunk;
+  logic [     PAGE_W-1:0]                  past_mid;
+  logic [  AXI_LEN_W-1:0]                  past_left;
 
   // winner of the chunk arbitration
-  logic [        IDS-1:0]                id_ready;
-  logic [        IDS-1:0]                pick_set;
-  logic                                  pick_any;
-  logic [        IDS-1:0]                pick_upper;
-  logic [        IDS-1:0]                pick_from;
-  logic [        IDS-1:0]                pick_oh;
-  logic [   AXI_ID_W-1:0]                pick_id;
-  logic [   AR_IDX_W-1:0]                pick_idx;
-  logic [       CS_W-1:0]                pick_cs;
-  logic                                  pick_half;
-  logic [            1:0]                pick_resp;
-  logic                                  pick_last;
-  logic                                  pick_end;
-  logic [     PAGE_W-1:0]                pick_second;
-  logic [     PAGE_W-1:0]                pick_third;
-  logic [  AXI_LEN_W-1:0]                pick_rest;
-  logic [            2:0]                pick_size;
-  logic [     PAGE_W-1:0]                pick_wrap_mask;
+  logic [        IDS-1:0]                  id_ready;
+  logic [        IDS-1:0]                  pick_set;
+  logic                                    pick_any;
+  logic [        IDS-1:0]                  pick_upper;
+  logic [        IDS-1:0]                  pick_from;
+  logic [        IDS-1:0]                  pick_oh;
+  logic [   AXI_ID_W-1:0]                  pick_id;
+  logic [   AR_IDX_W-1:0]                  pick_idx;
+  logic [       CS_W-1:0]                  pick_cs;
+  logic                                    pick_half;
+  logic [            1:0]                  pick_resp;
+  logic                                    pick_last;
+  logic                                    pick_end;
+  logic [     PAGE_W-1:0]                  pick_second;
+  logic [     PAGE_W-1:0]                  pick_third;
+  logic [  AXI_LEN_W-1:0]                  pick_rest;
+  logic [            2:0]                  pick_size;
+  logic [     PAGE_W-1:0]                  pick_wrap_mask;
 
-  logic [        IDS-1:0]                beat_oh;
-  logic [   AR_IDX_W-1:0]                beat_idx;
-  logic [   AXI_ID_W-1:0]                beat_id;
-  logic [       CS_W-1:0]                beat_cs;
-  logic                                  beat_half;
-  logic [            1:0]                beat_resp;
-  logic                                  beat_err;
-  logic                                  beat_last;
-  logic                                  beat_end;
-  logic                                  beat_ok;
+  logic [        IDS-1:0]                  beat_oh;
+  logic [   AR_IDX_W-1:0]                  beat_idx;
+  logic [   AXI_ID_W-1:0]                  beat_id;
+  logic [       CS_W-1:0]                  beat_cs;
+  logic                                    beat_half;
+  logic [            1:0]                  beat_resp;
+  logic                                    beat_err;
+  logic                                    beat_last;
+  logic                                    beat_end;
+  logic                                    beat_ok;
 
-  logic                                  load_ok;
-  logic                                  take;
-  logic                                  beat_held;
-  logic [   AXI_ID_W-1:0]                held_id;
-  logic [       CS_W-1:0]                held_cs;
-  logic                                  held_half;
-  logic [            1:0]                held_resp;
-  logic                                  held_last;
-  logic                                  held_end;
-  logic                                  go;
-  logic                                  start;
-  logic                                  send_end;
-  logic                                  send_last;
+  logic                                    load_ok;
+  logic                                    take;
+  logic                                    beat_held;
+  logic [   AXI_ID_W-1:0]                  held_id;
+  logic [       CS_W-1:0]                  held_cs;
+  logic                                    held_half;
+  logic [            1:0]                  held_resp;
+  logic                                    held_last;
+  logic                                    held_end;
+  logic                                    go;
+  logic                                    start;
+  logic                                    send_end;
+  logic                                    send_last;
 
-  logic [     PAGE_W-1:0]                wb_second;
-  logic [     PAGE_W-1:0]                wb_third;
-  logic                                  wb_last;
-  logic                                  wb_end;
-  logic [  AXI_LEN_W-1:0]                wb_left;
+  logic [     PAGE_W-1:0]                  wb_second;
+  logic [     PAGE_W-1:0]                  wb_third;
+  logic                                    wb_last;
+  logic                                    wb_end;
+  logic [  AXI_LEN_W-1:0]                  wb_left;
 
-  logic                                  pop_burst;
-  logic                                  pop_chunk;
-  logic                                  retire_valid;
-  logic                                  retire_reload;
-  logic [   AR_IDX_W-1:0]                retire_head;
-  logic [CHUNK_NUM_W-1:0]                retire_first;
-  logic [     PAGE_W-1:0]                retire_base;
-  logic [  AXI_LEN_W-1:0]                retire_count;
-  logic [            2:0]                retire_size;
-  logic [     PAGE_W-1:0]                retire_wrap_mask;
-  logic                                  retire_load;
-  logic [     PAGE_W-1:0]                retire_step;
-  logic                                  retire_last;
-  logic                                  retire_end;
+  logic                                    pop_burst;
+  logic                                    pop_chunk;
+  logic                                    retire_valid;
+  logic                                    retire_reload;
+  logic [   AR_IDX_W-1:0]                  retire_head;
+  logic [CHUNK_NUM_W-1:0]                  retire_first;
+  logic [     PAGE_W-1:0]                  retire_base;
+  logic [  AXI_LEN_W-1:0]                  retire_count;
+  logic [            2:0]                  retire_size;
+  logic [     PAGE_W-1:0]                  retire_wrap_mask;
+  logic                                    retire_load;
+  logic [     PAGE_W-1:0]                  retire_step;
+  logic                                    retire_last;
+  logic                                    retire_end;
 
-  logic [     PAGE_W-1:0]                entry_second;
-  logic                                  push_load;
-  logic [   AXI_ID_W-1:0]                push_id;
-  logic [   AR_IDX_W-1:0]                push_idx;
-  logic [     PAGE_W-1:0]                push_third;
-  logic                                  push_last;
-  logic                                  push_end;
+  logic [     PAGE_W-1:0]                  entry_second;
+  logic                                    push_load;
+  logic [   AXI_ID_W-1:0]                  push_id;
+  logic [   AR_IDX_W-1:0]                  push_idx;
+  logic [     PAGE_W-1:0]                  push_third;
+  logic                                    push_last;
+  logic                                    push_end;
+
+  // indexed reads see the table padded to the index range with zeros
+  logic [       SPAN-1:0][CHUNK_NUM_W-1:0] chunk_at;
+  logic [       SPAN-1:0][     PAGE_W-1:0] second_at;
+  logic [       SPAN-1:0][  AXI_LEN_W-1:0] len_at;
+  logic [       SPAN-1:0][            2:0] size_at;
+  logic [       SPAN-1:0][     PAGE_W-1:0] wrap_at;
+  logic [       SPAN-1:0][            1:0] resp_at;
+  logic [       SPAN-1:0]                  hp_at;
+  logic [       SPAN-1:0]                  link_at;
+  logic [       SPAN-1:0][   AR_IDX_W-1:0] next_at;
+
+  assign chunk_at  = (SPAN * CHUNK_NUM_W)'(ent_chunk);
+  assign second_at = (SPAN * PAGE_W)'(ent_second);
+  assign len_at    = (SPAN * AXI_LEN_W)'(ent_len);
+  assign size_at   = (SPAN * 3)'(ent_size);
+  assign wrap_at   = (SPAN * PAGE_W)'(ent_wrap_mask);
+  assign resp_at   = (SPAN * 2)'(ent_resp);
+  assign hp_at     = SPAN'(ent_hp);
+  assign link_at   = SPAN'(burst_link);
+  assign next_at   = (SPAN * AR_IDX_W)'(burst_next);
 
   // ids whose next chunk can start, high priority first, round robin after the last winner
   always_comb begin
@@ -400,13 +422,13 @@ module fly_axi_fe_r
   // that ended on its first beat
   assign retire_valid = past_valid && (past_last || (past_start && past_end));
   assign retire_reload = past_last;
-  assign retire_head = burst_next[past_idx];
-  assign retire_first = retire_reload ? ent_chunk[retire_head] : past_chunk;
-  assign retire_base = retire_reload ? ent_second[retire_head] : past_mid;
-  assign retire_count = retire_reload ? ent_len[retire_head] : past_left;
-  assign retire_size = retire_reload ? ent_size[retire_head] : head_size[past_id];
-  assign retire_wrap_mask = retire_reload ? ent_wrap_mask[retire_head] : head_wrap_mask[past_id];
-  assign retire_load = retire_valid && (!retire_reload || burst_link[past_idx]);
+  assign retire_head = next_at[past_idx];
+  assign retire_first = retire_reload ? chunk_at[retire_head] : past_chunk;
+  assign retire_base = retire_reload ? second_at[retire_head] : past_mid;
+  assign retire_count = retire_reload ? len_at[retire_head] : past_left;
+  assign retire_size = retire_reload ? size_at[retire_head] : head_size[past_id];
+  assign retire_wrap_mask = retire_reload ? wrap_at[retire_head] : head_wrap_mask[past_id];
+  assign retire_load = retire_valid && (!retire_reload || link_at[past_idx]);
 
   fly_axi_fe_beat u_retire_step (
     .low      (retire_base),
@@ -437,7 +459,7 @@ module fly_axi_fe_r
       push_load <= 1'b0;
     end else begin
       push_load <= ar_fire && (!burst_busy[ar_id]
-          || (pop_burst && past_oh[ar_id] && !burst_link[past_idx]));
+          || (pop_burst && past_oh[ar_id] && !link_at[past_idx]));
     end
   end
 
@@ -449,14 +471,14 @@ module fly_axi_fe_r
   end
 
   fly_axi_fe_beat u_push_step (
-    .low      (ent_second[push_idx]),
-    .size     (ent_size[push_idx]),
-    .wrap_mask(ent_wrap_mask[push_idx]),
+    .low      (second_at[push_idx]),
+    .size     (size_at[push_idx]),
+    .wrap_mask(wrap_at[push_idx]),
     .next_low (push_third)
   );
 
-  assign push_last = (ent_len[push_idx] == '0);
-  assign push_end = push_last || (ent_second[push_idx][PAGE_W-1:CHUNK_OFS_W] != ent_chunk[push_idx]);
+  assign push_last = (len_at[push_idx] == '0);
+  assign push_end = push_last || (second_at[push_idx][PAGE_W-1:CHUNK_OFS_W] != chunk_at[push_idx]);
 
   // per-id head state
   always_ff @(posedge clk) begin
@@ -504,22 +526,22 @@ module fly_axi_fe_r
         head_last[past_id] <= retire_last;
         head_end[past_id] <= retire_end;
         if (retire_reload) begin
-          head_size[past_id] <= ent_size[retire_head];
-          head_wrap_mask[past_id] <= ent_wrap_mask[retire_head];
-          head_resp[past_id] <= ent_resp[retire_head];
-          head_hp[past_id] <= ent_hp[retire_head];
+          head_size[past_id] <= size_at[retire_head];
+          head_wrap_mask[past_id] <= wrap_at[retire_head];
+          head_resp[past_id] <= resp_at[retire_head];
+          head_hp[past_id] <= hp_at[retire_head];
         end
       end
       if (push_load) begin
-        head_second[push_id] <= ent_second[push_idx];
+        head_second[push_id] <= second_at[push_idx];
         head_third[push_id] <= push_third;
-        head_rest[push_id] <= ent_len[push_idx] - 1'b1;
+        head_rest[push_id] <= len_at[push_idx] - 1'b1;
         head_last[push_id] <= push_last;
         head_end[push_id] <= push_end;
-        head_size[push_id] <= ent_size[push_idx];
-        head_wrap_mask[push_id] <= ent_wrap_mask[push_idx];
-        head_resp[push_id] <= ent_resp[push_idx];
-        head_hp[push_id] <= ent_hp[push_idx];
+        head_size[push_id] <= size_at[push_idx];
+        head_wrap_mask[push_id] <= wrap_at[push_idx];
+        head_resp[push_id] <= resp_at[push_idx];
+        head_hp[push_id] <= hp_at[push_idx];
       end
     end
   end
@@ -535,14 +557,14 @@ module fly_axi_fe_r
     end else begin
       for (int i = 0; i < IDS; i++) begin
         if (pop_burst && past_oh[i]) begin
-          if (burst_link[past_idx]) begin
-            burst_head[i] <= burst_next[past_idx];
+          if (link_at[past_idx]) begin
+            burst_head[i] <= next_at[past_idx];
           end else begin
             burst_busy[i] <= 1'b0;
           end
         end
         if (ar_fire && (ar_id == AXI_ID_W'(i))) begin
-          if (!burst_busy[i] || (pop_burst && past_oh[i] && !burst_link[past_idx])) begin
+          if (!burst_busy[i] || (pop_burst && past_oh[i] && !link_at[past_idx])) begin
             burst_head[i] <= ar_idx;
           end
           burst_tail[i] <= ar_idx;

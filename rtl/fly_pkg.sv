@@ -21,8 +21,10 @@ package fly_pkg;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
   localparam int AXI_LEN_W = 8;
 
+  // reads per port of any class, and table entries on top of them for the high-priority class
   localparam int AR_DEPTH = 32;
   localparam int AR_HP_RSV = 4;
+  localparam int AR_ENTRIES = AR_DEPTH + AR_HP_RSV;
   localparam int AW_DEPTH = 16;
 
   // chunk geometry

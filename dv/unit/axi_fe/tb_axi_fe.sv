@@ -20,6 +20,7 @@ module tb_axi_fe;
   int unsigned be_block = 0;
   logic sparse = 1'b0;
   logic hold_valid = 1'b0;
+  logic directed = 1'b0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -283,7 +284,7 @@ module tb_axi_fe;
 
   // in sparse mode a burst starts only when no read is outstanding
   function automatic logic ar_may_start();
-    if (reads_sent >= int'(n_reads)) return 1'b0;
+    if (directed || reads_sent >= int'(n_reads)) return 1'b0;
     if (sparse && reads_sent != reads_done) return 1'b0;
     return ($urandom_range(0, 99) < valid_pct);
   endfunction
@@ -670,6 +671,80 @@ module tb_axi_fe;
     end
   end
 
+  // one directed read of four 16-byte beats, two chunks, driven between edges
+  task automatic send_read(input int n, input logic [3:0] qos, input int wait_limit, output int waited);
+    int sent = reads_sent;
+    @(negedge clk);
+    arid = 4'(n % read_ids);
+    araddr = 34'h0100_0000 + AXI_ADDR_W'(n) * 34'h1040;
+    arlen = 8'd3;
+    arsize = 3'd4;
+    arburst = 2'd1;
+    arqos = qos;
+    arlock = 1'b0;
+    arvalid = 1'b1;
+    waited = 0;
+    while (waited < wait_limit) begin
+      @(negedge clk);
+      if (reads_sent != sent) return;
+      waited++;
+    end
+  endtask
+
+  task automatic expect_taken(input int n, input logic [3:0] qos, input int wait_limit, input string what);
+    int waited;
+    send_read(n, qos, wait_limit, waited);
+    if (waited >= wait_limit) begin
+      $error("%s: read %0d not accepted within %0d cycles", what, n, wait_limit);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_held(input int n, input logic [3:0] qos, input int hold, input string what);
+    int waited;
+    send_read(n, qos, hold, waited);
+    if (waited < hold) begin
+      $error("%s: read %0d accepted after %0d cycles", what, n, waited);
+      errors++;
+    end
+  endtask
+
+  task automatic drain_reads();
+    ready_pct = 100;
+    while ((arvalid || reads_done != reads_sent) && cycle < max_cycles) @(negedge clk);
+    ready_pct = 0;
+  endtask
+
+  // a port with R held takes exactly AR_DEPTH best-effort reads, and high-priority reads on top of them
+  task automatic outstanding_check();
+    int n = 0;
+    ready_pct = 0;
+    repeat (4) @(negedge clk);
+
+    for (int k = 0; k < AR_DEPTH; k++) expect_taken(n++, 4'd0, 8, "best effort below the limit");
+    repeat (50) @(negedge clk);
+    expect_held(n++, 4'd0, 300, "best effort over the limit");
+    drain_reads();
+
+    for (int k = 0; k < AR_DEPTH; k++) expect_taken(n++, 4'd0, 8, "best effort below the limit");
+    repeat (50) @(negedge clk);
+    for (int k = 0; k < AR_HP_RSV; k++) begin
+      expect_taken(n++, 4'd15, 1, "high priority over a full best-effort share");
+      @(negedge clk);
+    end
+    expect_held(n++, 4'd15, 300, "high priority over a full table");
+    drain_reads();
+
+    // mixed classes below the limit are always taken
+    for (int k = 0; k < AR_DEPTH; k++) expect_taken(n++, (k % 3 == 0) ? 4'd15 : 4'd0, 8, "mixed");
+    drain_reads();
+    if (reads_sent != n) begin
+      $error("%0d reads sent, %0d accepted", n, reads_sent);
+      errors++;
+    end
+    n_reads = n;
+  endtask
+
   // run
   initial begin
     void'($value$plusargs("reads=%d", n_reads));
@@ -685,9 +760,15 @@ module tb_axi_fe;
     map_check();
     sparse = $test$plusargs("sparse");
     hold_valid = $test$plusargs("hold_valid");
+    directed = $test$plusargs("outstanding");
+    if (directed) begin
+      n_reads  = 1000000;
+      n_writes = 0;
+    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    if (directed) outstanding_check();
     while ((reads_done < int'(n_reads) || writes_done < int'(n_writes)) && cycle < max_cycles) begin
       @(posedge clk);
       if (reset_every != 0 && cycle % reset_every == 0) begin
