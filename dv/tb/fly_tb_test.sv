@@ -22,6 +22,7 @@ module fly_tb_test
   input  logic                    fc_rsp_fault,
   input  logic                    irq,
   input  logic                    phy_init_start,
+  input  logic [SP_W-1:0]         phy_init_freq,
   input  logic                    phy_init_complete,
   input  logic                    phy_phyupd_req,
   input  logic                    phy_phyupd_ack,

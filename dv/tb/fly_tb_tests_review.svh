@@ -345,6 +345,20 @@ task automatic run_test_review(input string name, output bit found);
     "reset_switch_phy_done": reset_at_stage(RST_PHY_DONE);
     "reset_phyupd_ack": reset_at_stage(RST_PHYUPD_ACK);
     "reset_phyupd_pending": reset_at_stage(RST_PHYUPD_PENDING);
+    "blackout_pairs": test_blackout_pairs();
+    "blackout_full_queues": test_blackout_full_queues();
+    "blackout_debt": test_blackout_debt();
+    "blackout_max_debt": test_blackout_max_debt();
+    "blackout_max_debt_pb": begin
+      force_per_bank = 1;
+      test_blackout_max_debt();
+    end
+    "blackout_after_refab": test_blackout_after_ref();
+    "blackout_after_refpb": begin
+      force_per_bank = 1;
+      test_blackout_after_ref();
+    end
+    "blackout_after_srx": test_blackout_after_srx();
     default: found = 1'b0;
   endcase
 endtask

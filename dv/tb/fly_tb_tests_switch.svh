@@ -837,3 +837,326 @@ task automatic test_switch_after_srx();
   irq_expect(IRQ_FC_ABORT, 0);
   if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
 endtask
+
+// marked copies of the switch scripts
+
+localparam int MARKED_BASE = 'h200;
+localparam int MARKED_STEP = 'h80;
+localparam int MARK_SP = 3;
+
+// phy_init_freq changes, and the traffic commands and PREab of a measured switch
+longint          freq_change_cycle[$];
+int              freq_change_value[$];
+logic [SP_W-1:0] init_freq_seen;
+bit              switch_log_on;
+longint          log_traffic[$];
+longint          log_preab[$];
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && phy_init_freq !== init_freq_seen) begin
+    freq_change_cycle.push_back(cycle);
+    freq_change_value.push_back(int'(phy_init_freq));
+  end
+  init_freq_seen = phy_init_freq;
+  if (switch_log_on) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tb_top.phy_cmd_valid[ch] === 1'b1) begin
+        if (tb_top.phy_cmd[ch] inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR}) log_traffic.push_back(cycle);
+        else if (tb_top.phy_cmd[ch] == CMD_PREAB) log_preab.push_back(cycle);
+      end
+    end
+  end
+end
+
+function automatic logic [31:0] wreg_word(wreg_e register, int value);
+  return {4'(OP_WREG), 4'(register), 24'(value)};
+endfunction
+
+function automatic bit has_target(logic [31:0] word);
+  return word[31:28] inside {OP_POLL, OP_PHY, OP_BR, OP_CALL, OP_DJNZ};
+endfunction
+
+// Each copy sets phy_init_freq to 3 and then to its target before its first instruction, and again after every
+// RELEASE. Every WREG takes exactly three cycles, so the two changes to the target set point lie the script's own
+// cycles plus three apart, whatever the latency from fetch to the port.
+task automatic install_marked_scripts(input bit traffic);
+  for (int sp = 0; sp < NUM_SP; sp++) begin
+    int src;
+    int len;
+    int dst;
+    int new_addr[int];
+    logic [31:0] out[$];
+    src = entry_fc[sp];
+    len = 0;
+    while (len < MARKED_STEP - 8 && src + len < UC_DEPTH && image[src+len] !== 32'hf000_0000) len++;
+    dst = MARKED_BASE + sp * MARKED_STEP + 2;
+    for (int i = 0; i < len; i++) begin
+      new_addr[src+i] = dst;
+      dst += image[src+i][31:28] == OP_RELEASE ? 3 : 1;
+    end
+    out = '{wreg_word(WREG_PHY_SP, MARK_SP), wreg_word(WREG_PHY_SP, sp)};
+    for (int i = 0; i < len; i++) begin
+      logic [31:0] word;
+      word = image[src+i];
+      if (has_target(word) && new_addr.exists(int'(word[9:0]))) word[9:0] = 10'(new_addr[int'(word[9:0])]);
+      out.push_back(word);
+      if (word[31:28] == OP_RELEASE) begin
+        out.push_back(wreg_word(WREG_PHY_SP, MARK_SP));
+        out.push_back(wreg_word(WREG_PHY_SP, sp));
+      end
+    end
+    reg_write(REG_CTRL, {30'd0, 1'b1, traffic});
+    reg_write(REG_UC_ADDR, 32'(MARKED_BASE + sp * MARKED_STEP));
+    foreach (out[i]) reg_write(REG_UC_DATA, out[i]);
+  end
+  reg_write(REG_CTRL, {31'd0, traffic});
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(MARKED_BASE + MARKED_STEP), 6'd0, 10'(MARKED_BASE)});
+  reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(MARKED_BASE + 2 * MARKED_STEP)});
+endtask
+
+// Blackout of the next switch to sp, from its QUIESCE request to its first traffic command after RELEASE, against
+// its own cycles from its first instruction to its RELEASE plus 64. The QUIESCE request is taken as the later of
+// its execute cycle and the last traffic command before the script's first command (its PREab), because QUIESCE
+// first waits for a running tRFC or tXSR while traffic goes on.
+task automatic marked_blackout(input int sp, input string name, input bit request, output bit abort,
+                               output longint blackout, output longint script);
+  int     first_change;
+  longint marked;
+  longint released;
+  longint start;
+  longint preab;
+  longint first;
+  longint rsp_cycle;
+  longint limit;
+  first_change = freq_change_cycle.size();
+  log_traffic.delete();
+  log_preab.delete();
+  switch_log_on = 1;
+  blackout = -1;
+  script = -1;
+  if (request) begin
+    fork
+      fc_request(sp);
+    join_none
+  end
+  fc_wait(abort, rsp_cycle);
+  if (!abort) active_sp = sp;
+  limit = cycle + 3000;
+  while ((log_traffic.size() == 0 || log_traffic[$] <= rsp_cycle) && cycle < limit) @(posedge clk);
+  switch_log_on = 0;
+
+  // the marks around the script body
+  marked = -1;
+  released = -1;
+  for (int i = first_change; i + 1 < freq_change_cycle.size(); i++) begin
+    if (marked < 0 && freq_change_value[i] == MARK_SP && freq_change_value[i+1] == sp) begin
+      marked = freq_change_cycle[i+1];
+    end else if (marked >= 0 && freq_change_value[i] == MARK_SP && freq_change_cycle[i] > marked) begin
+      released = freq_change_cycle[i];
+      break;
+    end
+  end
+  if (marked < 0 || released < 0) begin
+    tb_error($sformatf("%s: script marks not seen (abort %0d)", name, abort));
+    return;
+  end
+  script = released - marked - 3;
+
+  preab = -1;
+  foreach (log_preab[i]) if (preab < 0 && log_preab[i] > marked) preab = log_preab[i];
+  if (preab < 0) begin
+    tb_error($sformatf("%s: no PREab from the script", name));
+    return;
+  end
+  start = marked + 2;
+  first = -1;
+  foreach (log_traffic[i]) begin
+    if (log_traffic[i] < preab && log_traffic[i] > start) start = log_traffic[i];
+    if (first < 0 && log_traffic[i] > preab) first = log_traffic[i];
+  end
+  if (first < 0) begin
+    tb_error($sformatf("%s: no traffic command after the switch", name));
+    return;
+  end
+  if (first < released - 4) begin
+    tb_error($sformatf("%s: traffic command at %0d while the script owned the buses (PREab %0d, RELEASE by %0d)", name,
+                       first, preab, released - 4));
+  end
+  blackout = first - start;
+  $display("%s: first instruction by %0d, QUIESCE request by %0d, PREab %0d, RELEASE by %0d, traffic again %0d",
+           name, marked, start, preab, released - 4, first);
+  figure(name, blackout, script + 64);
+endtask
+
+// debt of rank 0 of either channel, or of any rank with two ranks, as REF_STATUS gives it
+task automatic worst_debt(output int debt, output logic [31:0] ref_status);
+  reg_read(REG_REF_STATUS, ref_status);
+  debt = -8;
+  for (int k = 0; k < 4; k++) if ($signed(ref_status[4*k+:4]) > debt) debt = $signed(ref_status[4*k+:4]);
+endtask
+
+// short refresh intervals in the mode of force_per_bank, with traffic enabled afterwards
+task automatic blackout_setup(input int refi, input int refi_pb);
+  bring_up(0);
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  if (force_per_bank) begin
+    reg_write(REG_DEV, 32'h0000_1004);
+    dev_cfg.ref_per_bank = 1;
+  end
+  tim_bank[0].refi = 16'(refi);
+  tim_bank[0].refi_pb = 16'(refi_pb);
+  reg_write(REG_TBANK0 + 12'h20, {tim_bank[0].refi_pb, tim_bank[0].refi});
+  reg_write(REG_CTRL, 32'h1);
+  install_marked_scripts(1);
+endtask
+
+// every set-point pair under traffic
+task automatic test_blackout_pairs();
+  int order[6] = '{1, 2, 0, 2, 1, 0};
+  int from;
+  longint blackout;
+  longint script;
+  bit abort;
+  blackout_setup(2082, 260);
+  prefill(34'h0020_0000, 16384);
+  background(34'h0020_0000, 16384, 48);
+  from = 0;
+  foreach (order[i]) begin
+    repeat (400) @(posedge clk);
+    marked_blackout(order[i], $sformatf("switch_blackout_%0d_to_%0d", from, order[i]), 1, abort, blackout, script);
+    if (abort) tb_error($sformatf("switch %0d to %0d aborted", from, order[i]));
+    from = order[i];
+  end
+  repeat (300) @(posedge clk);
+  background_stop();
+  check_active_sp(0);
+  irq_expect(IRQ_FC_ABORT, 0);
+endtask
+
+// read and write queues of both channels full when the switch is requested
+task automatic test_blackout_full_queues();
+  logic [31:0] q_status;
+  longint limit;
+  longint blackout;
+  longint script;
+  bit full;
+  bit abort;
+  blackout_setup(2082, 260);
+  prefill(34'h0020_0000, 16384);
+
+  // short bursts over many rows drain slowly, so the queues fill
+  background(34'h0100_0000, 4 << 20, 160, '1, 1);
+  limit = cycle + 8000;
+  do begin
+    repeat (4) @(posedge clk);
+    reg_read(REG_Q_STATUS, q_status);
+    full = q_status[5:0] >= RDQ_DEPTH - RDQ_HP_RSV && q_status[13:8] >= RDQ_DEPTH - RDQ_HP_RSV &&
+           q_status[20:16] == 5'(WRQ_DEPTH) && q_status[28:24] == 5'(WRQ_DEPTH);
+  end while (!full && cycle < limit);
+  $display("Q_STATUS %h when the switch is requested", q_status);
+  if (!full) tb_error($sformatf("queues not full under load: Q_STATUS %h", q_status));
+  marked_blackout(1, "switch_blackout_full_queues", 1, abort, blackout, script);
+  if (abort) tb_error("switch with full queues aborted");
+  repeat (400) @(posedge clk);
+  marked_blackout(0, "switch_blackout_full_queues_back", 1, abort, blackout, script);
+  background_stop();
+endtask
+
+// the script pays refresh debt, so its own cycles hold refreshes and the quiesce is counted in the blackout
+task automatic test_blackout_debt();
+  logic [31:0] ref_status;
+  longint limit;
+  longint blackout;
+  longint script;
+  int debt;
+  int refab_before;
+  bit abort;
+  blackout_setup(400, 260);
+  prefill(34'h0020_0000, 8192);
+  background(34'h0020_0000, 8192, 64, '1, 15);
+  limit = cycle + 20000;
+  do begin
+    repeat (32) @(posedge clk);
+    worst_debt(debt, ref_status);
+  end while (debt < 2 && cycle < limit);
+  $display("REF_STATUS %h when the switch is requested", ref_status[15:0]);
+  if (debt < 1) tb_error($sformatf("no refresh debt built under load: REF_STATUS %h", ref_status[15:0]));
+  refab_before = cmds_of(CMD_REFAB);
+  marked_blackout(1, "switch_blackout_with_debt", 1, abort, blackout, script);
+  if (abort) tb_error("switch with refresh debt aborted");
+  if (cmds_of(CMD_REFAB) == refab_before) tb_error("no REFab during the switch that had debt to pay");
+  repeat (400) @(posedge clk);
+  marked_blackout(0, "switch_blackout_with_debt_back", 1, abort, blackout, script);
+  background_stop();
+  irq_expect(IRQ_REF_OVERDUE, 0);
+endtask
+
+// the switch is requested at the highest debt that load builds, in the mode of force_per_bank
+task automatic test_blackout_max_debt();
+  logic [31:0] ref_status;
+  longint limit;
+  longint blackout;
+  longint script;
+  int debt;
+  bit abort;
+  blackout_setup(400, 50);
+  prefill(34'h0020_0000, 8192);
+  background(34'h0020_0000, 8192, 64, '1, 15);
+  limit = cycle + 20000;
+  do begin
+    repeat (32) @(posedge clk);
+    worst_debt(debt, ref_status);
+  end while (debt < 7 && cycle < limit);
+  $display("REF_STATUS %h when the switch is requested", ref_status[15:0]);
+  if (debt < 7) tb_error($sformatf("refresh debt reached only %h under load", ref_status[15:0]));
+  marked_blackout(1, force_per_bank ? "switch_blackout_max_debt_pb" : "switch_blackout_max_debt", 1, abort, blackout,
+                  script);
+  if (abort) tb_error("switch at the highest refresh debt aborted");
+  repeat (400) @(posedge clk);
+  marked_blackout(0, force_per_bank ? "switch_blackout_max_debt_pb_back" : "switch_blackout_max_debt_back", 1, abort,
+                  blackout, script);
+  background_stop();
+  irq_expect(IRQ_REF_OVERDUE, 0);
+endtask
+
+// the switch is requested in the cycle after a refresh, REFab or REFpb by force_per_bank
+task automatic test_blackout_after_ref();
+  longint seen;
+  longint blackout;
+  longint script;
+  bit abort;
+  blackout_setup(400, 260);
+  prefill(34'h0020_0000, 16384);
+  background(34'h0020_0000, 16384, 48);
+  for (int round = 0; round < 2; round++) begin
+    repeat (300) @(posedge clk);
+    seen = force_per_bank ? refpb_cycle : refab_cycle;
+    while ((force_per_bank ? refpb_cycle : refab_cycle) == seen) @(posedge clk);
+    marked_blackout(round == 0 ? 1 : 0, $sformatf("switch_blackout_after_%s_%0d", force_per_bank ? "refpb" : "refab",
+                                                  round), 1, abort, blackout, script);
+    if (abort) tb_error("switch after a refresh aborted");
+  end
+  background_stop();
+endtask
+
+// the switch is requested in the cycle after a self-refresh exit, with traffic queued behind it
+task automatic test_blackout_after_srx();
+  longint blackout;
+  longint script;
+  bit abort;
+  blackout_setup(2082, 260);
+  prefill(34'h0020_0000, 16384);
+  enter_self_refresh();
+  background(34'h0020_0000, 16384, 48);
+  repeat (300) @(posedge clk);
+  fork
+    request_after_srx(1);
+  join_none
+  reg_write(REG_PWR_CTRL, 32'h0);
+  marked_blackout(1, "switch_blackout_after_srx", 0, abort, blackout, script);
+  if (abort) tb_error("switch after a self-refresh exit aborted");
+  if (fc_req_cycle != srx_first() + 1) tb_error("switch request not taken in the cycle after SRX");
+  repeat (400) @(posedge clk);
+  marked_blackout(0, "switch_blackout_after_srx_back", 1, abort, blackout, script);
+  background_stop();
+endtask
