@@ -130,6 +130,7 @@ module tb_sched;
   wrq_entry_t                 wq_entry       [WRQ_DEPTH];
   longint                     wq_seq         [WRQ_DEPTH];
   int                         wq_born        [WRQ_DEPTH];
+  int                         wq_wait_rd     [WRQ_DEPTH];
   longint                     next_seq;
   int                         rd_born_total;
   int                         rd_done_total;
@@ -141,6 +142,8 @@ module tb_sched;
   bit                         verbose;
   bit                         trace;
   bit                         hp_dep_seen    [RDQ_DEPTH];
+  int                         rd_issue_cycle [RDQ_DEPTH];
+  int                         wr_issue_cycle [WRQ_DEPTH];
   int                         be_max_latency;
 
   always_comb begin
@@ -231,6 +234,13 @@ module tb_sched;
       end
       rq_valid[i] = 1'b0;
       rd_done_total++;
+      rd_issue_cycle[i] = cycle;
+      for (int w = 0; w < WRQ_DEPTH; w++) begin
+        if (wq_valid[w] && (wq_wait_rd[w] == i)) begin
+          wq_entry[w].blocked = 1'b0;
+          wq_wait_rd[w] = -1;
+        end
+      end
     end
     if (s_wr_issue) begin
       int w;
@@ -238,6 +248,7 @@ module tb_sched;
       if (!wq_valid[w] || wq_entry[w].blocked) begin
         fail($sformatf("write issue of entry %0d that is not ready", w));
       end
+      wr_issue_cycle[w] = cycle;
       exp_valid = 1'b1;
       exp_fwd = 1'b0;
       exp_cmd = '0;
@@ -816,11 +827,14 @@ module tb_sched;
       rq_seq[i]   = 0;
       rq_born[i]  = 0;
       rq_dep[i]   = '0;
+      rd_issue_cycle[i] = -1;
     end
     for (int w = 0; w < WRQ_DEPTH; w++) begin
       wq_entry[w] = '0;
       wq_seq[w]   = 0;
       wq_born[w]  = 0;
+      wq_wait_rd[w] = -1;
+      wr_issue_cycle[w] = -1;
     end
     next_seq = 1;
     u_ref.req_valid = 1'b0;
@@ -955,6 +969,141 @@ module tb_sched;
     if (rq_valid[be_idx]) fail("over-age read starved by high-priority hits");
     else if (waited > int'(cfg.age_cap) + 200) fail("over-age read took too long");
     wait_drained(500);
+  endtask
+
+  // insert one write at the next free entry, waiting on a queued read of its chunk
+  task automatic put_write(input dram_addr_t a, input int wait_rd, output int idx);
+    idx = -1;
+    for (int w = 0; w < WRQ_DEPTH; w++) begin
+      if (!wq_live[w] && (idx < 0)) idx = w;
+    end
+    if (idx < 0) return;
+    wq_entry[idx] = '0;
+    wq_entry[idx].addr = a;
+    wq_entry[idx].full = 1'b1;
+    wq_entry[idx].blocked = wait_rd >= 0;
+    wq_wait_rd[idx] = wait_rd;
+    wq_valid[idx] = 1'b1;
+    wq_live[idx] = 1'b1;
+    wq_seq[idx] = next_seq++;
+    wq_born[idx] = cycle;
+    wr_issue_cycle[idx] = -1;
+    wr_born_total++;
+  endtask
+
+  // an over-age write that waits on a high-priority read of its chunk, which
+  // waits behind a stream of high-priority row hits: the write must not start
+  // an age escape, which would hold back the reads ahead of it
+  task automatic test_escape_blocked();
+    dram_addr_t a;
+    int hp_put;
+    int wait_idx;
+    int wr_idx;
+    int dummy;
+    int last_cas;
+    int gap_max;
+    int k;
+    cfg.age_cap = 20;
+    repeat (20) @(posedge clk);
+    #2;
+    hp_put = 0;
+    wait_idx = -1;
+    wr_idx = -1;
+    last_cas = cycle;
+    gap_max = 0;
+    for (k = 0; k < 600; k++) begin
+      int hp_count;
+      hp_count = 0;
+      for (int i = 0; i < RDQ_DEPTH; i++) hp_count += int'(rq_valid[i] && rq_entry[i].hp);
+      if ((hp_count < 4) && (hp_put < 80)) begin
+        a = '0;
+        a.col = COL_W'(hp_put % 4);
+        put_read(a, 1'b1, dummy);
+        hp_put++;
+        // a read of another row waits for the stream's row hits, and the write
+        // waits on it
+        if (hp_put == 10) begin
+          a.row = 18'd5;
+          put_read(a, 1'b1, wait_idx);
+          put_write(a, wait_idx, wr_idx);
+        end
+      end
+      @(posedge clk);
+      #2;
+      if (s_rd_issue) begin
+        if ((cycle - last_cas) > gap_max) gap_max = cycle - last_cas;
+        last_cas = cycle;
+      end
+      if ((hp_put == 80) && (rq_valid == '0) && (wq_valid == '0)) break;
+    end
+    // the queue model fails a write that issues while it waits
+    $display("escape blocked: write at %0d, longest gap between reads %0d", wr_issue_cycle[wr_idx],
+             gap_max);
+    if ((rq_valid != '0) || (wq_valid != '0)) fail("queue not drained: age escape deadlock");
+    // the row change for the last read costs a row cycle, the other gaps are short
+    if (gap_max > 2 + int'(tim.rc) + int'(tim.rcd)) fail("high-priority reads held back");
+  endtask
+
+  // a write turn in which every queued write waits on a read: the turn must
+  // end so that the reads they wait on can issue
+  task automatic test_turn_blocked();
+    dram_addr_t a;
+    int rd_idx[12];
+    int wr_idx[14];
+    int n;
+    int stuck;
+    int stuck_max;
+    repeat (20) @(posedge clk);
+    #2;
+    // two free writes and twelve that wait on reads, over WR_HI together
+    for (int k = 0; k < 12; k++) begin
+      a = '0;
+      a.bank = 3'd2;
+      a.row = 18'd1;
+      a.col = COL_W'(k);
+      put_read(a, 1'b0, rd_idx[k]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      a = '0;
+      a.bank = 3'd4;
+      a.col = COL_W'(k);
+      put_write(a, -1, wr_idx[k]);
+    end
+    for (int k = 0; k < 12; k++) begin
+      a = '0;
+      a.bank = 3'd2;
+      a.row = 18'd1;
+      a.col = COL_W'(k);
+      put_write(a, rd_idx[k], wr_idx[k+2]);
+    end
+    n = 0;
+    stuck = 0;
+    stuck_max = 0;
+    while (((rq_valid != '0) || (wq_valid != '0)) && (n < 1000)) begin
+      bit all_blocked;
+      @(posedge clk);
+      #2;
+      n++;
+      all_blocked = wq_valid != '0;
+      for (int w = 0; w < WRQ_DEPTH; w++) begin
+        if (wq_valid[w] && !wq_entry[w].blocked) all_blocked = 0;
+      end
+      stuck = (dut.write_turn && all_blocked) ? stuck + 1 : 0;
+      if (stuck > stuck_max) stuck_max = stuck;
+    end
+    $display("turn blocked: drained after %0d cycles, free writes at %0d and %0d, first read at %0d",
+             n, wr_issue_cycle[wr_idx[0]], wr_issue_cycle[wr_idx[1]], rd_issue_cycle[rd_idx[0]]);
+    $display("turn blocked: write turn held for %0d cycles with every write blocked", stuck_max);
+    if ((rq_valid != '0) || (wq_valid != '0)) fail("queue not drained: write turn stuck");
+    // reads issue by their turn, long before any entry reaches the age cap
+    if (n >= int'(cfg.age_cap)) fail("reads waited for the age cap");
+    // the turn sees a blocked queue two edges after the last free write issues
+    if (stuck_max > 3) fail("write turn kept with every queued write blocked");
+    for (int k = 0; k < 12; k++) begin
+      if ((rd_issue_cycle[rd_idx[k]] < 0) || (wr_issue_cycle[wr_idx[k+2]] < rd_issue_cycle[rd_idx[k]])) begin
+        fail($sformatf("write %0d issued before the read it waits on", k));
+      end
+    end
   endtask
 
   // a high-priority read to another row of a bank that best-effort hits stream to
@@ -1183,6 +1332,8 @@ module tb_sched;
       "sched_latency": test_latency();
       "sched_stream": test_stream();
       "sched_escape": test_escape();
+      "sched_escape_blocked": test_escape_blocked();
+      "sched_turn_blocked": test_turn_blocked();
       "sched_reset": test_reset();
       "sched_hp_conflict": test_hp_conflict();
       "sched_idle_close": test_idle_close();
