@@ -397,6 +397,35 @@ module tb_top;
     );
   end
 
+  // derating as the monitor sees it: from an MR4 read whose code the reset MR4 table derates until the next MR4
+  // read of that rank, for the whole channel, because the controller derates per channel
+  localparam logic [7:0][3:0] MR4_TABLE_RESET = 32'hc401_2333;
+
+  logic [NUM_CH-1:0][NUM_RANKS-1:0] rank_hot;
+
+  always @(posedge clk) begin
+    if (!rst_n || dram_reset_n !== 1'b1) begin
+      rank_hot <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (phy_cmd_valid[ch] === 1'b1 && phy_cmd[ch] == CMD_MRR && phy_ma[ch] == MA_W'(4)) begin
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            if (phy_cs[ch][r]) begin
+              logic [2:0] code;
+              code = mr4_code[r][0][2:0];
+              if (dev_cfg.byte_mode && mr4_code[r][1][2:0] > code) code = mr4_code[r][1][2:0];
+              rank_hot[ch][r] <= MR4_TABLE_RESET[code][MR4T_DERATE];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) mon_derate[ch] = |rank_hot[ch];
+  end
+
   // model findings reach the test's verdict
   always @(posedge clk) begin
     model_violations = longint'(phy_violations) + longint'(dev_violations[0]) + longint'(dev_violations[1]) +
@@ -482,6 +511,7 @@ module tb_top;
     .fc_rsp_fault     (fc_rsp_fault),
     .irq              (irq),
     .phy_init_start   (phy_init_start),
+    .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
     .phy_phyupd_req   (phy_phyupd_req),
     .phy_phyupd_ack   (phy_phyupd_ack),
