@@ -4,14 +4,16 @@ function automatic bit accepted(fly_tb_txn t);
   return t.accept_cycle > 0;
 endfunction
 
-// best-effort reads on one port until it holds count of them, each one chunk in its own bank and row
+// Best-effort reads on one port until it holds count of them, each of two chunks in a bank and row of its own.
+// Four beats each, so that the two beats of the R output stage never hold a read's last beat and every read keeps
+// its AR entry while R is held.
 task automatic fill_port_reads(input int port, input int count, input logic [AXI_ADDR_W-1:0] base,
                                output fly_tb_txn reads[$]);
   longint limit;
   reads.delete();
   for (int n = 0; n < count; n++) begin
     fly_tb_txn t;
-    t = make(port, 0, base + AXI_ADDR_W'(n * 4096 + (n % 4) * 64), 1, 4, BURST_INCR, n % 12, 0);
+    t = make(port, 0, base + AXI_ADDR_W'(n * 4096 + (n % 4) * 64), 3, 4, BURST_INCR, n % 12, 0);
     reads.push_back(t);
     send(t);
   end
@@ -29,11 +31,11 @@ task automatic fill_port_reads(input int port, input int count, input logic [AXI
   end
 endtask
 
-// 32 best-effort reads outstanding on a port with R held back: a 33rd waits, a high-priority read does not
+// 32 best-effort reads outstanding on a port with R held back: a 33rd waits, four high-priority reads do not
 task automatic test_ar_outstanding_hp();
   fly_tb_txn reads[$];
   fly_tb_txn extra;
-  fly_tb_txn hp;
+  fly_tb_txn hp[AR_HP_RSV];
   longint unloaded;
   longint latency;
   longint limit;
@@ -43,7 +45,7 @@ task automatic test_ar_outstanding_hp();
   // the 33rd best-effort read waits while R is held
   rready_pct[0] = 0;
   fill_port_reads(0, AR_DEPTH, HP_BASE, reads);
-  extra = make(0, 0, HP_BASE + 34'h40, 1, 4, BURST_INCR, 3, 0);
+  extra = make(0, 0, HP_BASE + 34'h40, 3, 4, BURST_INCR, 3, 0);
   send(extra);
   repeat (400) @(posedge clk);
   if (accepted(extra)) tb_error($sformatf("best-effort read %0d accepted with %0d outstanding on its port",
@@ -51,24 +53,29 @@ task automatic test_ar_outstanding_hp();
   rready_pct[0] = 100;
   wait_done();
 
-  // with the port full again, a high-priority read is taken and completes within its bound once R runs
+  // with the port full again, four high-priority reads are taken, and the first completes within its bound
   rready_pct[0] = 0;
   fill_port_reads(0, AR_DEPTH, HP_BASE + 34'h800, reads);
   repeat (200) @(posedge clk);
-  hp = make(0, 0, HP_BASE + 34'h2c0, 1, 4, BURST_INCR, 15, 15);
-  send(hp);
-  limit = cycle + 40;
-  while (!accepted(hp) && cycle < limit) @(posedge clk);
-  if (!accepted(hp)) begin
-    tb_error($sformatf("high-priority read not accepted with %0d best-effort reads outstanding", AR_DEPTH));
-    rready_pct[0] = 100;
-    wait_done();
-    return;
+  for (int k = 0; k < AR_HP_RSV; k++) begin
+    hp[k] = make(0, 0, HP_BASE + AXI_ADDR_W'(k * 4096 + 'h2c0), 1, 4, BURST_INCR, 12 + k, 15);
+    send(hp[k]);
   end
+  limit = cycle + 40;
+  while (!accepted(hp[AR_HP_RSV-1]) && cycle < limit) @(posedge clk);
   rready_pct[0] = 100;
-  wait_txn(hp);
-  latency = hp.done ? hp.done_cycle - hp.accept_cycle : 100000;
+  foreach (hp[k]) begin
+    if (!accepted(hp[k])) begin
+      tb_error($sformatf("high-priority read %0d not accepted with %0d best-effort reads outstanding", k + 1,
+                         AR_DEPTH));
+    end
+  end
   wait_done();
+  foreach (hp[k]) begin
+    latency = hp[k].done ? hp[k].done_cycle - hp[k].accept_cycle : 100000;
+    $display("high-priority read %0d: accepted at %0d, %0d cycles", k + 1, hp[k].accept_cycle, latency);
+  end
+  latency = hp[0].done ? hp[0].done_cycle - hp[0].accept_cycle : 100000;
   figure("ar_outstanding_hp_latency", latency, unloaded + hp_slack());
 endtask
 
@@ -332,6 +339,161 @@ task automatic reset_at_stage(input reset_stage_e stage);
   if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
 endtask
 
+// refresh rules, with MR4 polling every 64 cycles and every die at code 6, so that the device model checks the
+// derated timing throughout
+task automatic hot_setup(input bit two_ranks, input int refi, input int refi_pb, input int mr4_units = 4);
+  reg_write(REG_DEV, {19'd0, 5'd16, 5'd0, 1'(force_per_bank), 1'b0, two_ranks});
+  dev_cfg.ref_per_bank = 1'(force_per_bank);
+  bring_up(0);
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  tim_bank[0].refi = 16'(refi);
+  tim_bank[0].refi_pb = 16'(refi_pb);
+  reg_write(REG_TBANK0 + 12'h20, {tim_bank[0].refi_pb, tim_bank[0].refi});
+  reg_write(REG_REF, {16'(mr4_units), 16'h0028});
+  mr4_code = {NUM_RANKS * 2{8'h06}};
+  reg_write(REG_CTRL, 32'h1);
+endtask
+
+// readiness threshold T of the dispatch rule for the refresh mode, with the interval at x0.25 for MR4 code 6
+function automatic int dispatch_threshold(bit per_bank, int postpone_max, int pullin_max);
+  int window;
+  int interval;
+  int expiries;
+  int threshold;
+  window = (tim_bank[0].rfc_ab > tim_bank[0].xsr ? int'(tim_bank[0].rfc_ab) : int'(tim_bank[0].xsr)) + 128;
+  interval = (per_bank ? int'(tim_bank[0].refi_pb) : int'(tim_bank[0].refi)) / 4;
+  expiries = 9;
+  for (int k = 8; k >= 1; k--) if (k * interval >= window) expiries = k;
+  threshold = postpone_max - 1 - expiries;
+  return threshold < -pullin_max ? -pullin_max : threshold;
+endfunction
+
+// A switch requested while a rank is one unit below its postpone limit waits for a forced refresh, outside the
+// blackout, and keeps the limit. The debt is sampled and the request raised at once, and the check of the wait
+// stands only if no refresh issued in between.
+task automatic test_switch_near_limit();
+  logic [31:0] ref_status;
+  longint limit;
+  longint blackout;
+  longint script;
+  longint sampled;
+  int debt;
+  int threshold;
+  int refresh_in_gap;
+  int refresh_in_wait;
+  int traffic_in_wait;
+  bit abort;
+  hot_setup(0, 2082, 260);
+  install_marked_scripts(1);
+  threshold = dispatch_threshold(force_per_bank, 8, 2);
+  prefill(34'h0020_0000, 8192);
+  background(34'h0020_0000, 8192, 64, '1, 15);
+  log_refresh.delete();
+  refresh_log_on = 1;
+  limit = cycle + 40000;
+  do begin
+    repeat (16) @(posedge clk);
+    worst_debt(debt, ref_status);
+    sampled = cycle;
+  end while (debt < 7 && cycle < limit);
+  fork
+    fc_request(1);
+  join_none
+  $display("REF_STATUS %h at %0d, readiness threshold %0d", ref_status[15:0], sampled, threshold);
+  if (debt < 7) tb_error($sformatf("refresh debt reached only %h under load", ref_status[15:0]));
+  marked_blackout(1, force_per_bank ? "switch_blackout_near_limit_pb" : "switch_blackout_near_limit", 0, abort,
+                  blackout, script);
+  refresh_log_on = 0;
+  if (abort) tb_error("switch near the postpone limit aborted");
+  refresh_in_gap = 0;
+  refresh_in_wait = 0;
+  foreach (log_refresh[i]) begin
+    if (log_refresh[i] >= sampled - 6 && log_refresh[i] <= fc_req_cycle) refresh_in_gap++;
+    if (log_refresh[i] > fc_req_cycle && log_refresh[i] < mark_first_cycle) refresh_in_wait++;
+  end
+  traffic_in_wait = 0;
+  foreach (log_traffic[i]) if (log_traffic[i] > fc_req_cycle && log_traffic[i] < mark_first_cycle) traffic_in_wait++;
+  $display("request at %0d, first script instruction by %0d, %0d refreshes and %0d traffic commands in between",
+           fc_req_cycle, mark_first_cycle, refresh_in_wait, traffic_in_wait);
+  if (debt > threshold && refresh_in_gap == 0 && refresh_in_wait == 0) begin
+    tb_error($sformatf("switch dispatched at debt %0d, above the readiness threshold %0d, with no refresh first", debt,
+                       threshold));
+  end
+  repeat (600) @(posedge clk);
+  background_stop();
+  irq_expect(IRQ_REF_OVERDUE, 0);
+endtask
+
+// derating toggled by the MR4 code under traffic with many row misses, checked by the device model and the monitor
+task automatic test_derate_edges();
+  longint duration;
+  int hot_polls;
+  int code_flips;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0] hot_before;
+  bit abort;
+  hot_setup(0, 2082, 260, 1);
+  mr4_code = {NUM_RANKS * 2{8'h03}};
+  prefill(34'h0100_0000, 32768);
+  set_pacing(90, 90, 90);
+  background(34'h0100_0000, 1 << 20, 48, '1, 3);
+  hot_polls = 0;
+  code_flips = 0;
+  fork
+    begin
+      while (bg_run) begin
+        @(posedge clk);
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          for (int r = 0; r < NUM_RANKS; r++) if (tb_top.rank_hot[ch][r] && !hot_before[ch][r]) hot_polls++;
+        end
+        hot_before = tb_top.rank_hot;
+      end
+    end
+  join_none
+  for (int n = 0; n < 24; n++) begin
+    repeat ($urandom_range(150, 600)) @(posedge clk);
+    mr4_code = {NUM_RANKS * 2{(n % 2 == 0) ? 8'h06 : 8'h03}};
+    code_flips++;
+    if (n == 10) begin
+      switch_to(1, duration, abort);
+      if (abort) tb_error("switch during derating aborted");
+    end
+    if (n == 16) begin
+      switch_to(0, duration, abort);
+      if (abort) tb_error("switch back during derating aborted");
+    end
+  end
+  background_stop();
+  $display("%0d MR4 code changes, %0d MR4 reads that turned derating on", code_flips, hot_polls);
+  if (hot_polls < 4) tb_error($sformatf("only %0d MR4 reads turned derating on", hot_polls));
+endtask
+
+// Rank 0 of each channel is kept busy while rank 1 idles, and MR4 polls come only every 1024 cycles, so an
+// unforced poll of rank 0 waits a long time for a gap. The idle rank's owed refresh must not wait behind it.
+task automatic test_mr4_poll_refresh();
+  logic [31:0] ref_status;
+  longint stop;
+  int worst_idle;
+  int mrr_before;
+  hot_setup(1, 2082, 260, 64);
+  prefill(34'h0020_0000, 8192);
+  background(34'h0020_0000, 8192, 64, '1, 15);
+  mrr_before = cmds_of(CMD_MRR);
+  worst_idle = -8;
+  stop = cycle + 16000;
+  while (cycle < stop) begin
+    repeat (24) @(posedge clk);
+    reg_read(REG_REF_STATUS, ref_status);
+    if ($signed(ref_status[7:4]) > worst_idle) worst_idle = $signed(ref_status[7:4]);
+    if ($signed(ref_status[15:12]) > worst_idle) worst_idle = $signed(ref_status[15:12]);
+  end
+  background_stop();
+  $display("%0d MR4 reads, highest debt of the idle ranks %0d", cmds_of(CMD_MRR) - mrr_before, worst_idle);
+  if (cmds_of(CMD_MRR) == mrr_before) tb_error("no MR4 poll issued");
+  if (rank1_act_count != 0) tb_error("traffic reached rank 1");
+  if (worst_idle > 1) tb_error($sformatf("an idle rank's debt reached %0d while MR4 polls waited", worst_idle));
+  irq_expect(IRQ_REF_OVERDUE, 0);
+endtask
+
 task automatic run_test_review(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -345,6 +507,19 @@ task automatic run_test_review(input string name, output bit found);
     "reset_switch_phy_done": reset_at_stage(RST_PHY_DONE);
     "reset_phyupd_ack": reset_at_stage(RST_PHYUPD_ACK);
     "reset_phyupd_pending": reset_at_stage(RST_PHYUPD_PENDING);
+    "fault_after_swap_rsp": test_fault_after_swap_rsp(0);
+    "fault_after_swap_reg": test_fault_after_swap_rsp(1);
+    "switch_near_limit": test_switch_near_limit();
+    "switch_near_limit_pb": begin
+      force_per_bank = 1;
+      test_switch_near_limit();
+    end
+    "derate_edges": test_derate_edges();
+    "mr4_poll_refresh": test_mr4_poll_refresh();
+    "mr4_poll_refresh_pb": begin
+      force_per_bank = 1;
+      test_mr4_poll_refresh();
+    end
     "blackout_pairs": test_blackout_pairs();
     "blackout_full_queues": test_blackout_full_queues();
     "blackout_debt": test_blackout_debt();

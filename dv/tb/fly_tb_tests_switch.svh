@@ -851,6 +851,9 @@ logic [SP_W-1:0] init_freq_seen;
 bit              switch_log_on;
 longint          log_traffic[$];
 longint          log_preab[$];
+longint          mark_first_cycle;
+bit              refresh_log_on;
+longint          log_refresh[$];
 
 always @(posedge clk) begin
   if (rst_n === 1'b1 && phy_init_freq !== init_freq_seen) begin
@@ -858,6 +861,13 @@ always @(posedge clk) begin
     freq_change_value.push_back(int'(phy_init_freq));
   end
   init_freq_seen = phy_init_freq;
+  if (refresh_log_on) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tb_top.phy_cmd_valid[ch] === 1'b1 && tb_top.phy_cmd[ch] inside {CMD_REFAB, CMD_REFPB}) begin
+        log_refresh.push_back(cycle);
+      end
+    end
+  end
   if (switch_log_on) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (tb_top.phy_cmd_valid[ch] === 1'b1) begin
@@ -961,6 +971,7 @@ task automatic marked_blackout(input int sp, input string name, input bit reques
     return;
   end
   script = released - marked - 3;
+  mark_first_cycle = marked;
 
   preab = -1;
   foreach (log_preab[i]) if (preab < 0 && log_preab[i] > marked) preab = log_preab[i];
@@ -1159,4 +1170,92 @@ task automatic test_blackout_after_srx();
   repeat (400) @(posedge clk);
   marked_blackout(0, "switch_blackout_after_srx_back", 1, abort, blackout, script);
   background_stop();
+endtask
+
+// A switch whose script faults after its swap mark is answered with the fault response, and a second request
+// waits for a software-started recovery script and is then answered by its own switch. via_reg sends both
+// requests through SEQ_CTRL.FC_REQ instead of the request port.
+task automatic test_fault_after_swap_rsp(input bit via_reg);
+  logic [31:0] words[$];
+  logic [31:0] status;
+  longint rsp_cycle;
+  longint traffic_before;
+  longint recovery_cycle;
+  longint limit;
+  bit abort;
+  bring_up();
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  prefill(34'h0020_0000, 4096);
+
+  // fault script at 0x200 for set point 1, recovery at 0x220
+  words = '{uc_word(OP_QUIESCE), uc_cmd(CMD_PREAB), uc_cmd(CMD_MRW, SWAP_TARGET, 13, 8'h40), 32'hc000_0000};
+  reg_write(REG_CTRL, 32'h2);
+  reg_write(REG_UC_ADDR, 32'h200);
+  foreach (words[i]) reg_write(REG_UC_DATA, words[i]);
+  words = '{uc_cmd(CMD_MRW, SWAP_ORIGIN, 13, 8'h00), uc_word(OP_RELEASE), uc_word(OP_END)};
+  reg_write(REG_UC_ADDR, 32'h220);
+  foreach (words[i]) reg_write(REG_UC_DATA, words[i]);
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'h200, 6'd0, 10'(entry_fc[0])});
+  reg_write(REG_SEQ_START, 32'h220);
+  reg_write(REG_CTRL, 32'h1);
+
+  background(34'h0020_0000, 4096, 24);
+  repeat (200) @(posedge clk);
+  if (via_reg) reg_write(REG_SEQ_CTRL, {28'd0, 2'd1, 2'b10});
+  else fc_request(1);
+
+  // the faulting switch is answered with the fault response
+  fc_wait(abort, rsp_cycle, 2000);
+  if (rsp_cycle < 0) begin
+    tb_error("no response to a switch that faulted after its swap mark");
+  end else if (!fc_last_fault) begin
+    tb_error($sformatf("switch that faulted after its swap mark answered without fc_rsp_fault (abort %0d)", abort));
+  end
+  reg_read(REG_STATUS, status);
+  if (!status[3]) tb_error("sequencer not halted after the illegal word");
+  if (!status[4]) tb_error("sequencer gave up the buses after a fault behind a swap mark");
+  irq_expect(IRQ_SEQ_FAULT, 1);
+  irq_expect(IRQ_FC_DONE, 0);
+  irq_consistent();
+
+  // a second request waits while the buses are held
+  if (via_reg) begin
+    reg_write(REG_SEQ_CTRL, {28'd0, 2'd2, 2'b10});
+  end else begin
+    fork
+      fc_request(2);
+    join_none
+  end
+  traffic_before = last_traffic_cycle;
+  repeat (300) @(posedge clk);
+  if (fc_rsp_abort_q.size() != 0) tb_error("second switch answered while the buses were held after a fault");
+  if (last_traffic_cycle != traffic_before) tb_error("traffic issued while the faulted sequencer held the buses");
+  reg_read(REG_STATUS, status);
+  if (!status[3] || !status[4]) tb_error($sformatf("second switch dispatched while the buses were held: STATUS %h",
+                                                    status));
+
+  // the recovery script returns to the origin, and then the waiting switch runs
+  recovery_cycle = cycle;
+  reg_write(REG_SEQ_CTRL, 32'h1);
+  fc_wait(abort, rsp_cycle, 5000);
+  if (rsp_cycle < 0) begin
+    tb_error("waiting switch not answered after the recovery script");
+  end else begin
+    if (abort || fc_last_fault) tb_error($sformatf("waiting switch answered with abort %0d fault %0d", abort,
+                                                   fc_last_fault));
+    if (rsp_cycle < recovery_cycle) tb_error("waiting switch answered before the recovery script");
+    if (!abort) active_sp = 2;
+  end
+  check_active_sp(2);
+  irq_expect(IRQ_FC_DONE, 1);
+  irq_expect(IRQ_SEQ_FAULT, 0);
+  irq_consistent();
+  reg_read(REG_STATUS, status);
+  if (status[3] || status[4]) tb_error($sformatf("sequencer halted or holding the buses after the recovery: STATUS %h",
+                                                 status));
+  repeat (300) @(posedge clk);
+  background_stop();
+  switch_to(0, rsp_cycle, abort);
+  if (abort) tb_error("switch back to 0 after the recovery aborted");
+  check_active_sp(0);
 endtask
