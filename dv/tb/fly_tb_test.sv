@@ -21,6 +21,8 @@ module fly_tb_test
   input  logic                    fc_rsp_abort,
   input  logic                    fc_rsp_fault,
   input  logic                    irq,
+  input  logic [NUM_CH-1:0]       phy_cmd_valid,
+  input  logic [NUM_CH-1:0][3:0]  phy_cmd,
   input  logic                    phy_init_start,
   input  logic [SP_W-1:0]         phy_init_freq,
   input  logic                    phy_init_complete,

@@ -139,12 +139,23 @@ task automatic test_seq_illegal_cas();
   end
 endtask
 
-// bring-up after a reset in mid-switch: the initialization script first brings the phy to set point 0
+// bring-up after a reset in mid-switch, where the initialization script must first bring the phy to set point 0
 localparam int INIT_PRELUDE = 'h3e0;
 
 task automatic bring_up_from_any_sp();
   logic [TBANK_WORDS-1:0][31:0] words;
   logic [31:0] prelude[$];
+  bit has_handshake;
+
+  // an image whose initialization script has its own handshake is run as it is
+  void'(read_image(image_file));
+  has_handshake = 0;
+  for (int i = 0; i < 8; i++) if (image[entry_init+i][31:28] == OP_PHY) has_handshake = 1;
+  if (has_handshake) begin
+    bring_up();
+    return;
+  end
+  $display("the initialization script has no PHY handshake, so a prelude brings the PHY to set point 0");
   load_image(image_file);
   prelude = '{uc_word(OP_QUIESCE), {4'(OP_PHY), 2'(PHY_FREQ), 2'd0, 14'd0, 10'(INIT_PRELUDE + 4)},
               {4'(OP_BR), 4'(COND_ALWAYS), 14'd0, 10'(entry_init + 1)}, uc_word(OP_END, 1)};
@@ -429,7 +440,7 @@ task automatic test_derate_edges();
   longint duration;
   int hot_polls;
   int code_flips;
-  logic [NUM_CH-1:0][NUM_RANKS-1:0] hot_before;
+  logic [NUM_CH-1:0] hot_before;
   bit abort;
   hot_setup(0, 2082, 260, 1);
   mr4_code = {NUM_RANKS * 2{8'h03}};
@@ -442,10 +453,8 @@ task automatic test_derate_edges();
     begin
       while (bg_run) begin
         @(posedge clk);
-        for (int ch = 0; ch < NUM_CH; ch++) begin
-          for (int r = 0; r < NUM_RANKS; r++) if (tb_top.rank_hot[ch][r] && !hot_before[ch][r]) hot_polls++;
-        end
-        hot_before = tb_top.rank_hot;
+        for (int ch = 0; ch < NUM_CH; ch++) if (mon_derate[ch] && !hot_before[ch]) hot_polls++;
+        hot_before = mon_derate;
       end
     end
   join_none
@@ -463,7 +472,7 @@ task automatic test_derate_edges();
     end
   end
   background_stop();
-  $display("%0d MR4 code changes, %0d MR4 reads that turned derating on", code_flips, hot_polls);
+  $display("%0d MR4 code changes, %0d MR4 reads that turned the monitor's derating on", code_flips, hot_polls);
   if (hot_polls < 4) tb_error($sformatf("only %0d MR4 reads turned derating on", hot_polls));
 endtask
 

@@ -863,16 +863,16 @@ always @(posedge clk) begin
   init_freq_seen = phy_init_freq;
   if (refresh_log_on) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (tb_top.phy_cmd_valid[ch] === 1'b1 && tb_top.phy_cmd[ch] inside {CMD_REFAB, CMD_REFPB}) begin
+      if (phy_cmd_valid[ch] === 1'b1 && phy_cmd[ch] inside {CMD_REFAB, CMD_REFPB}) begin
         log_refresh.push_back(cycle);
       end
     end
   end
   if (switch_log_on) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (tb_top.phy_cmd_valid[ch] === 1'b1) begin
-        if (tb_top.phy_cmd[ch] inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR}) log_traffic.push_back(cycle);
-        else if (tb_top.phy_cmd[ch] == CMD_PREAB) log_preab.push_back(cycle);
+      if (phy_cmd_valid[ch] === 1'b1) begin
+        if (phy_cmd[ch] inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR}) log_traffic.push_back(cycle);
+        else if (phy_cmd[ch] == CMD_PREAB) log_preab.push_back(cycle);
       end
     end
   end
