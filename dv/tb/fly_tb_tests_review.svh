@@ -31,11 +31,12 @@ task automatic fill_port_reads(input int port, input int count, input logic [AXI
   end
 endtask
 
-// 32 best-effort reads outstanding on a port with R held back: a 33rd waits, four high-priority reads do not
+// 32 best-effort reads outstanding on a port with R held back: a 33rd waits, four high-priority reads do not, a
+// fifth does, and a high-priority read taken on a full port completes within its bound once R runs
 task automatic test_ar_outstanding_hp();
   fly_tb_txn reads[$];
   fly_tb_txn extra;
-  fly_tb_txn hp[AR_HP_RSV];
+  fly_tb_txn hp[AR_HP_RSV+1];
   longint unloaded;
   longint latency;
   longint limit;
@@ -53,28 +54,37 @@ task automatic test_ar_outstanding_hp();
   rready_pct[0] = 100;
   wait_done();
 
-  // with the port full again, four high-priority reads are taken, and the first completes within its bound
+  // four high-priority reads are taken on top, and a fifth waits
   rready_pct[0] = 0;
   fill_port_reads(0, AR_DEPTH, HP_BASE + 34'h800, reads);
-  repeat (200) @(posedge clk);
-  for (int k = 0; k < AR_HP_RSV; k++) begin
-    hp[k] = make(0, 0, HP_BASE + AXI_ADDR_W'(k * 4096 + 'h2c0), 1, 4, BURST_INCR, 12 + k, 15);
+  for (int k = 0; k <= AR_HP_RSV; k++) begin
+    hp[k] = make(0, 0, HP_BASE + AXI_ADDR_W'(k * 4096 + 'h2c0), 1, 4, BURST_INCR, 12 + k % 4, 15);
     send(hp[k]);
   end
-  limit = cycle + 40;
-  while (!accepted(hp[AR_HP_RSV-1]) && cycle < limit) @(posedge clk);
-  rready_pct[0] = 100;
-  foreach (hp[k]) begin
+  repeat (200) @(posedge clk);
+  for (int k = 0; k < AR_HP_RSV; k++) begin
     if (!accepted(hp[k])) begin
       tb_error($sformatf("high-priority read %0d not accepted with %0d best-effort reads outstanding", k + 1,
                          AR_DEPTH));
     end
   end
+  if (accepted(hp[AR_HP_RSV])) tb_error($sformatf("high-priority read %0d accepted with %0d reads outstanding",
+                                                  AR_HP_RSV + 1, AR_DEPTH + AR_HP_RSV));
+  rready_pct[0] = 100;
   wait_done();
-  foreach (hp[k]) begin
-    latency = hp[k].done ? hp[k].done_cycle - hp[k].accept_cycle : 100000;
-    $display("high-priority read %0d: accepted at %0d, %0d cycles", k + 1, hp[k].accept_cycle, latency);
-  end
+
+  // a high-priority read on a full port, with R released at its handshake
+  rready_pct[0] = 0;
+  fill_port_reads(0, AR_DEPTH, HP_BASE + 34'h1000, reads);
+  repeat (200) @(posedge clk);
+  hp[0] = make(0, 0, HP_BASE + 34'h7ac0, 1, 4, BURST_INCR, 15, 15);
+  send(hp[0]);
+  limit = cycle + 40;
+  while (!accepted(hp[0]) && cycle < limit) @(posedge clk);
+  rready_pct[0] = 100;
+  if (!accepted(hp[0])) tb_error($sformatf("high-priority read not accepted with %0d best-effort reads outstanding",
+                                           AR_DEPTH));
+  wait_done();
   latency = hp[0].done ? hp[0].done_cycle - hp[0].accept_cycle : 100000;
   figure("ar_outstanding_hp_latency", latency, unloaded + hp_slack());
 endtask
