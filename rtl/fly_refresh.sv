@@ -24,6 +24,10 @@ module fly_refresh
   localparam int CODE_W = 3;
   localparam int DIE1_LSB = 8;
   localparam int UNIT_SHIFT = 4;
+  localparam int WINDOW_W = 11;
+  localparam logic [WINDOW_W-1:0] SWITCH_SLACK = WINDOW_W'(128);
+  localparam int SETTLE_W = 3;
+  localparam int FLIGHT_W = 3;
   localparam logic [LIMIT_W-1:0] POSTPONE_CAP = LIMIT_W'(8);
   localparam logic signed [DEBT_W-1:0] STATUS_DEBT_TOP = DEBT_W'(7);
   localparam logic signed [DEBT_W-1:0] STATUS_DEBT_BOTTOM = -DEBT_W'(8);
@@ -45,6 +49,12 @@ module fly_refresh
   cmd_e        [NUM_RANKS-1:0]             cand_cmd;
   logic        [NUM_RANKS-1:0][BANK_W-1:0] cand_bank;
   logic        [NUM_RANKS-1:0]             cand_forced;
+  logic        [NUM_RANKS-1:0]             cand_owed;
+  logic        [NUM_RANKS-1:0]             poll_pending;
+  logic        [NUM_RANKS-1:0]             rank_ready;
+  logic        [ WINDOW_W-1:0]             switch_window;
+  logic        [ SETTLE_W-1:0]             settle_q;
+  logic                                    switch_ok_q;
   logic signed [   DEBT_W-1:0]             rank_debt        [NUM_RANKS];
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -53,7 +63,8 @@ module fly_refresh
   logic        [NUM_RANKS-1:0]             rank_pd;
   logic        [NUM_RANKS-1:0]             rank_sr;
   logic        [NUM_RANKS-1:0]             rank_derate;
-  logic        [NUM_RANKS-1:0]             poll_wait_q;
+  logic        [NUM_RANKS-1:0]             poll_asked_q;
+  logic        [ FLIGHT_W-1:0]             poll_flight_q    [NUM_RANKS];
   logic        [NUM_RANKS-1:0]             poll_hold;
   logic        [NUM_RANKS-1:0]             rank_overdue;
   logic                                    overtemp_q;
@@ -81,6 +92,16 @@ module fly_refresh
   assign poll_interval = IDLE_W'(cfg.cfg.mr4_interval) << UNIT_SHIFT;
   assign sr_idle = IDLE_W'(cfg.cfg.sr_idle) << UNIT_SHIFT;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      switch_window <= '0;
+    end else if (cfg.tim.rfc_ab > cfg.tim.xsr) begin
+      switch_window <= WINDOW_W'(cfg.tim.rfc_ab) + SWITCH_SLACK;
+    end else begin
+      switch_window <= WINDOW_W'(cfg.tim.xsr) + SWITCH_SLACK;
+    end
+  end
+
   // mr4 results
   fly_refresh_mr4 u_mr4 (
       .clk            (clk),
@@ -104,6 +125,7 @@ module fly_refresh
     logic hit;
     logic poll_ack;
     logic poll_asked;
+    logic poll_result;
 
     assign hit = refr.cmd_valid && refr.cmd.cs[r];
     assign poll_ack = refr.req_ack && refr.req_valid && (refr.req_cmd == CMD_MRR)
@@ -111,20 +133,35 @@ module fly_refresh
     assign poll_asked = refr.req_valid && (refr.req_cmd == CMD_MRR)
                         && (refr.req_rank == RANK_W'(r));
 
+    assign poll_result = mr4_valid && (mr4_rank == RANK_W'(r));
+
     // The device may report a hotter code than the last one, and the scheduler
-    // cannot know it until the data is back. Derating is held on from the poll request
-    // until the result has been taken, so no command pair in that window is too close.
+    // cannot know it until the data is back. Derating is held on from the first poll
+    // request until the results of all polls in flight have been taken, also while an
+    // unforced request gives way to a refresh, so that derating turns on once per poll.
+    // A short poll interval can put a second poll in flight before the first returns.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        poll_wait_q[r] <= 1'b0;
-      end else if (!rank_enable[r] || (mr4_valid && (mr4_rank == RANK_W'(r)))) begin
-        poll_wait_q[r] <= 1'b0;
-      end else if (poll_ack) begin
-        poll_wait_q[r] <= 1'b1;
+        poll_asked_q[r]  <= 1'b0;
+        poll_flight_q[r] <= '0;
+      end else begin
+        if (!rank_enable[r] || poll_ack || !poll_pending[r]) begin
+          poll_asked_q[r] <= 1'b0;
+        end else if (poll_asked) begin
+          poll_asked_q[r] <= 1'b1;
+        end
+
+        if (!rank_enable[r]) begin
+          poll_flight_q[r] <= '0;
+        end else if (poll_ack && !poll_result && (poll_flight_q[r] != '1)) begin
+          poll_flight_q[r] <= poll_flight_q[r] + FLIGHT_W'(1);
+        end else if (poll_result && !poll_ack && (poll_flight_q[r] != '0)) begin
+          poll_flight_q[r] <= poll_flight_q[r] - FLIGHT_W'(1);
+        end
       end
     end
 
-    assign poll_hold[r] = poll_asked || poll_wait_q[r];
+    assign poll_hold[r] = poll_asked || poll_asked_q[r] || (poll_flight_q[r] != '0);
 
     fly_refresh_rank #(
         .DEBT_W  (DEBT_W),
@@ -142,6 +179,8 @@ module fly_refresh
         .pd_idle         (cfg.cfg.pd_idle),
         .sr_idle         (sr_idle),
         .sr_req          (cfg.cfg.sr_req[r]),
+        .switch_window   (switch_window),
+        .switch_wait     (status.switch_wait),
         .seen_refab      (hit && (refr.cmd.cmd == CMD_REFAB)),
         .seen_refpb      (hit && (refr.cmd.cmd == CMD_REFPB)),
         .seen_bank       (refr.cmd.bank),
@@ -160,6 +199,9 @@ module fly_refresh
         .cand_cmd        (cand_cmd[r]),
         .cand_bank       (cand_bank[r]),
         .cand_forced     (cand_forced[r]),
+        .cand_owed       (cand_owed[r]),
+        .poll_pending    (poll_pending[r]),
+        .switch_ready    (rank_ready[r]),
         .debt            (rank_debt[r]),
         .exit_owed       (rank_exit_owed[r]),
         .in_pd           (rank_pd[r]),
@@ -177,6 +219,7 @@ module fly_refresh
       .cand_cmd   (cand_cmd),
       .cand_bank  (cand_bank),
       .cand_forced(cand_forced),
+      .cand_owed  (cand_owed),
       .in_pd      (rank_pd),
       .in_sr      (rank_sr),
       .req_ack    (refr.req_ack),
@@ -196,6 +239,21 @@ module fly_refresh
       overtemp_q <= 1'b0;
     end else begin
       overtemp_q <= mr4_overtemp;
+    end
+  end
+
+  // switch readiness, held low while a new rate reaches the thresholds
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_q    <= '1;
+      switch_ok_q <= 1'b0;
+    end else begin
+      if (mr4_valid) begin
+        settle_q <= '1;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - SETTLE_W'(1);
+      end
+      switch_ok_q <= (&rank_ready) && (settle_q == '0) && !mr4_valid;
     end
   end
 
@@ -221,6 +279,6 @@ module fly_refresh
   assign status.sr          = rank_sr & rank_enable;
   assign status.ev_overtemp = overtemp_q;
   assign status.ev_overdue  = |rank_overdue;
-  assign status.switch_ok   = 1'b1;
+  assign status.switch_ok   = switch_ok_q;
 
 endmodule

@@ -7,6 +7,7 @@ module fly_refresh_arb
     input  cmd_e [NUM_RANKS-1:0]             cand_cmd,
     input  logic [NUM_RANKS-1:0][BANK_W-1:0] cand_bank,
     input  logic [NUM_RANKS-1:0]             cand_forced,
+    input  logic [NUM_RANKS-1:0]             cand_owed,
     input  logic [NUM_RANKS-1:0]             in_pd,
     input  logic [NUM_RANKS-1:0]             in_sr,
     input  logic                             req_ack,
@@ -32,11 +33,17 @@ module fly_refresh_arb
   logic [BANK_W-1:0] bank_q;
   logic              forced_q;
 
-  // forced first, then round robin from next_q
+  // forced first, then owed refresh, then round robin from next_q
   always_comb begin
     logic [NUM_RANKS-1:0] eligible;
     logic [RANK_W-1:0]    rank;
-    eligible   = (|(cand_valid & cand_forced)) ? (cand_valid & cand_forced) : cand_valid;
+    if (|(cand_valid & cand_forced)) begin
+      eligible = cand_valid & cand_forced;
+    end else if (|(cand_valid & cand_owed)) begin
+      eligible = cand_valid & cand_owed;
+    end else begin
+      eligible = cand_valid;
+    end
     pick_valid = |eligible;
     pick       = next_q;
     for (int i = NUM_RANKS - 1; i >= 0; i--) begin

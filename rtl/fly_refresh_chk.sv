@@ -12,6 +12,9 @@ module fly_refresh_chk
     input logic                                       req_valid,
     input cmd_e                                       req_cmd,
     input logic        [   RANK_W-1:0]                req_rank,
+    input logic        [NUM_RANKS-1:0]                rank_enable,
+    input logic        [NUM_RANKS-1:0]                cand_owed,
+    input logic                                       switch_ok,
     input logic        [   BANK_W-1:0]                req_bank,
     input logic                                       req_forced,
     input logic                                       req_ack,
@@ -28,6 +31,11 @@ module fly_refresh_chk
   logic                                       power_moved;
   logic                                       power_moved_q;
   logic                                       any_past_limit;
+  logic                                       any_near_limit;
+  logic signed [   DEBT_W-1:0]                switch_top;
+  logic        [          7:0]                limits_q;
+  logic        [          7:0]                limits_qq;
+  logic                                       limits_steady;
   logic        [NUM_RANKS-1:0]                pd_q;
   logic        [NUM_RANKS-1:0]                sr_q;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp_q;
@@ -40,7 +48,12 @@ module fly_refresh_chk
     bank_hp_q     <= bank_hp;
     debt_q        <= debt;
     power_moved_q <= power_moved;
+    limits_q      <= {pullin_limit, postpone_limit};
+    limits_qq     <= limits_q;
   end
+
+  // the thresholds follow a limit change two cycles late
+  assign limits_steady = (limits_q == {pullin_limit, postpone_limit}) && (limits_qq == limits_q);
 
   assign power_moved = (rank_pd != pd_q) || (rank_sr != sr_q);
 
@@ -49,6 +62,20 @@ module fly_refresh_chk
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (debt[r] > $signed(DEBT_W'(postpone_limit))) begin
         any_past_limit = 1'b1;
+      end
+    end
+  end
+
+  // a ready channel has no rank within one unit of the limit
+  always_comb begin
+    switch_top = $signed(DEBT_W'(postpone_limit)) - DEBT_W'(2);
+    if (switch_top < -$signed(DEBT_W'(pullin_limit))) begin
+      switch_top = -$signed(DEBT_W'(pullin_limit));
+    end
+    any_near_limit = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rank_enable[r] && !sr_q[r] && (debt_q[r] > switch_top)) begin
+        any_near_limit = 1'b1;
       end
     end
   end
@@ -79,7 +106,16 @@ module fly_refresh_chk
 
   a_refresh_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid |-> (per_bank ? (req_cmd != CMD_REFAB) : (req_cmd != CMD_REFPB)));
+    req_valid |-> (per_bank ? ((req_cmd != CMD_REFAB) || req_forced) : (req_cmd != CMD_REFPB)));
+
+  a_poll_behind_owed_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && (req_cmd == CMD_MRR) && !req_forced |-> $past(
+      cand_owed
+  ) == '0);
+
+  a_switch_ok_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_ok && limits_steady |-> !any_near_limit);
 
   a_active_rank :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> two_ranks || (req_rank == '0));
@@ -162,6 +198,9 @@ bind fly_refresh fly_refresh_chk #(
     .req_valid     (refr.req_valid),
     .req_cmd       (refr.req_cmd),
     .req_rank      (refr.req_rank),
+    .rank_enable   (rank_enable),
+    .cand_owed     (cand_owed),
+    .switch_ok     (status.switch_ok),
     .req_bank      (refr.req_bank),
     .req_forced    (refr.req_forced),
     .req_ack       (refr.req_ack),

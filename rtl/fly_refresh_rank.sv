@@ -5,6 +5,7 @@ module fly_refresh_rank
     parameter  int DEBT_MAX   = 15,
     parameter  int INTERVAL_W = 17,
     parameter  int IDLE_W     = 20,
+    parameter  int WINDOW_W   = 11,
     localparam int LIMIT_W    = 4,
     localparam int REFI_W     = 16,
     localparam int PD_IDLE_W  = 10,
@@ -21,6 +22,8 @@ module fly_refresh_rank
     input  logic        [PD_IDLE_W-1:0] pd_idle,
     input  logic        [   IDLE_W-1:0] sr_idle,
     input  logic                        sr_req,
+    input  logic        [ WINDOW_W-1:0] switch_window,
+    input  logic                        switch_wait,
     input  logic                        seen_refab,
     input  logic                        seen_refpb,
     input  logic        [   BANK_W-1:0] seen_bank,
@@ -39,6 +42,9 @@ module fly_refresh_rank
     output cmd_e                        cand_cmd,
     output logic        [   BANK_W-1:0] cand_bank,
     output logic                        cand_forced,
+    output logic                        cand_owed,
+    output logic                        poll_pending,
+    output logic                        switch_ready,
     output logic signed [   DEBT_W-1:0] debt,
     output logic        [  LIMIT_W-1:0] exit_owed,
     output logic                        in_pd,
@@ -55,6 +61,8 @@ module fly_refresh_rank
   localparam logic signed [DEBT_W-1:0] DEBT_TOP = DEBT_W'(DEBT_MAX);
   localparam logic [LIMIT_W-1:0] EXIT_ROUND = LIMIT_W'(NUM_BANKS);
   localparam logic [LIMIT_W-1:0] EXIT_ONE = LIMIT_W'(1);
+  localparam int MULT_W = INTERVAL_W + 3;
+  localparam int REACH_MAX = 8;
 
   logic signed [    DEBT_W-1:0] debt_q;
   logic signed [    DEBT_W-1:0] debt_next;
@@ -229,6 +237,80 @@ module fly_refresh_rank
     end
   end
 
+  // switch threshold
+  // The expiries that fit into the switch window are counted by comparing the window
+  // with one to eight intervals, over three registered stages. The channel holds its
+  // readiness low while a new rate works through them.
+  logic        [    MULT_W-1:0] times3_q;
+  logic        [    MULT_W-1:0] times5_q;
+  logic        [    MULT_W-1:0] times6_q;
+  logic        [    MULT_W-1:0] times7_q;
+  logic        [ REACH_MAX-1:0] reach;
+  logic        [ REACH_MAX-1:0] reach_q;
+  logic signed [    DEBT_W-1:0] expiries;
+  logic signed [    DEBT_W-1:0] threshold;
+  logic signed [    DEBT_W-1:0] threshold_q;
+  logic signed [    DEBT_W-1:0] target_q;
+  logic        [    MULT_W-1:0] times1;
+  logic        [    MULT_W-1:0] times2;
+  logic        [    MULT_W-1:0] times4;
+  logic        [    MULT_W-1:0] times8;
+
+  assign times1 = MULT_W'(interval_q);
+  assign times2 = times1 << 1;
+  assign times4 = times1 << 2;
+  assign times8 = times1 << 3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      times3_q <= '0;
+      times5_q <= '0;
+      times6_q <= '0;
+      times7_q <= '0;
+    end else begin
+      times3_q <= times2 + times1;
+      times5_q <= times4 + times1;
+      times6_q <= times4 + times2;
+      times7_q <= times8 - times1;
+    end
+  end
+
+  assign reach[0] = times1 >= MULT_W'(switch_window);
+  assign reach[1] = times2 >= MULT_W'(switch_window);
+  assign reach[2] = times3_q >= MULT_W'(switch_window);
+  assign reach[3] = times4 >= MULT_W'(switch_window);
+  assign reach[4] = times5_q >= MULT_W'(switch_window);
+  assign reach[5] = times6_q >= MULT_W'(switch_window);
+  assign reach[6] = times7_q >= MULT_W'(switch_window);
+  assign reach[7] = times8 >= MULT_W'(switch_window);
+
+  always_comb begin
+    expiries = DEBT_W'(REACH_MAX + 1);
+    for (int k = REACH_MAX - 1; k >= 0; k--) begin
+      if (reach_q[k]) begin
+        expiries = DEBT_W'(k + 1);
+      end
+    end
+    threshold = debt_limit - DEBT_W'(1) - expiries;
+    if (threshold < debt_floor) begin
+      threshold = debt_floor;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reach_q     <= '0;
+      threshold_q <= '0;
+      target_q    <= '0;
+    end else begin
+      reach_q     <= reach;
+      threshold_q <= threshold;
+      target_q    <= (threshold > debt_floor) ? threshold - DEBT_W'(1) : debt_floor;
+    end
+  end
+
+  assign switch_ready = !enable || sr_q || (debt_q <= threshold_q);
+
   // per-bank round
   always_comb begin
     round_next = round_done_q;
@@ -325,13 +407,20 @@ module fly_refresh_rank
   logic [   BANK_W-1:0] bank_free_pick;
   logic [   BANK_W-1:0] bank_forced_pick;
   logic                 refresh_unforced;
+  logic                 refresh_owed;
+  logic                 switch_pay;
+  logic                 pde_first;
+  logic                 forced_pb;
 
   assign rank_idle   = !rank_pending && !(|bank_hp);
   assign want_sr     = rank_idle && (sr_req || sr_due_q);
   assign debt_owed   = (debt_q > DEBT_W'(0));
-  assign debt_forced = debt_owed && (debt_q >= debt_limit);
   assign credit_open = (debt_q > debt_floor);
+  assign switch_pay  = switch_wait && (debt_q > target_q);
+  assign debt_forced = (debt_owed && (debt_q >= debt_limit)) || switch_pay;
   assign wake_pd     = rank_pending || debt_forced || poll_due_q || want_sr;
+  // a switch waiting in per-bank mode pays up to eight units with one REFab
+  assign forced_pb   = per_bank && !(switch_pay && debt_owed);
   // A software request holds self-refresh even with requests queued for the rank.
   assign leave_sr    = !sr_req && (rank_pending || !sr_due_q);
 
@@ -375,11 +464,17 @@ module fly_refresh_rank
     end
   end
 
+  // An owed refresh that may go now is offered ahead of an unforced poll. Power-down
+  // entry keeps its place ahead of refresh that is not forced.
+  assign pde_first    = pd_due_q && rank_idle && !want_sr;
+  assign refresh_owed = debt_owed && !pde_first && (want_sr || refresh_unforced);
+
   always_comb begin
     cand_valid  = 1'b0;
     cand_cmd    = CMD_NOP;
     cand_bank   = '0;
     cand_forced = 1'b0;
+    cand_owed   = 1'b0;
     if (!enable) begin
       cand_valid = 1'b0;
     end else if (sr_q) begin
@@ -396,20 +491,24 @@ module fly_refresh_rank
       cand_forced = 1'b1;
     end else if (debt_forced) begin
       cand_valid  = 1'b1;
-      cand_cmd    = per_bank ? CMD_REFPB : CMD_REFAB;
-      cand_bank   = per_bank ? bank_forced_pick : '0;
+      cand_cmd    = forced_pb ? CMD_REFPB : CMD_REFAB;
+      cand_bank   = forced_pb ? bank_forced_pick : '0;
       cand_forced = 1'b1;
     end else if (poll_late_q) begin
       cand_valid  = 1'b1;
       cand_cmd    = CMD_MRR;
       cand_forced = 1'b1;
+    end else if (refresh_owed) begin
+      cand_valid = 1'b1;
+      cand_cmd   = per_bank ? CMD_REFPB : CMD_REFAB;
+      cand_bank  = per_bank ? bank_free_pick : '0;
+      cand_owed  = 1'b1;
     end else if (poll_due_q) begin
       cand_valid = 1'b1;
       cand_cmd   = CMD_MRR;
     end else if (want_sr) begin
       cand_valid = 1'b1;
-      cand_cmd   = debt_owed ? (per_bank ? CMD_REFPB : CMD_REFAB) : CMD_SRE;
-      cand_bank  = (debt_owed && per_bank) ? bank_free_pick : '0;
+      cand_cmd   = CMD_SRE;
     end else if (pd_due_q && rank_idle) begin
       cand_valid = 1'b1;
       cand_cmd   = CMD_PDE;
@@ -420,6 +519,7 @@ module fly_refresh_rank
     end
   end
 
+  assign poll_pending = poll_due_q || poll_first_q;
   assign debt       = debt_q;
   assign exit_owed  = exit_owed_q;
   assign in_pd      = pd_q;

@@ -82,6 +82,20 @@ module fly_sched_timing
   limit_t limit_q;
   limit_t limit_d;
 
+  // derate adders applied to running timers when derating turns on
+  typedef struct packed {
+    cnt_t rcd;
+    cnt_t ras;
+    cnt_t act;
+    cnt_t rrd;
+    cnt_t rp;
+  } extend_t;
+
+  extend_t adder_q;
+  extend_t extend;
+  logic    derate_q;
+  logic    derate_rise;
+
   function automatic cnt_t less_one(input logic [CNT_W:0] value);
     return (value == '0) ? '0 : cnt_t'(value - 1'b1);
   endfunction
@@ -99,6 +113,14 @@ module fly_sched_timing
     cnt_t down;
     down = (count == '0) ? '0 : count - 1'b1;
     return (load && (value > down)) ? value : down;
+  endfunction
+
+  // step, then push the result out by a derate adder, saturating
+  function automatic cnt_t step_add(input cnt_t count, input logic load, input cnt_t value,
+                                    input cnt_t extra);
+    logic [CNT_W:0] sum;
+    sum = (CNT_W + 1)'(step(count, load, value)) + (CNT_W + 1)'(extra);
+    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
   endfunction
 
   // legal at the edge after next
@@ -158,6 +180,27 @@ module fly_sched_timing
       limit_q <= limit_d;
     end
   end
+
+  // A pair whose first command was timed without derating is covered by pushing the
+  // running timers out at the edge where derating turns on, and a timer that has run
+  // out starts again from its adder. The poll's MRR issues one cycle later at the
+  // earliest, so every command after it sees the pushed timers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adder_q  <= '0;
+      derate_q <= 1'b0;
+    end else begin
+      adder_q.rcd <= cnt_t'(tim.d_rcd);
+      adder_q.ras <= cnt_t'(tim.d_ras);
+      adder_q.act <= (tim.d_rc > tim.d_rp) ? cnt_t'(tim.d_rc) : cnt_t'(tim.d_rp);
+      adder_q.rrd <= cnt_t'(tim.d_rrd);
+      adder_q.rp  <= cnt_t'(tim.d_rp);
+      derate_q    <= derate;
+    end
+  end
+
+  assign derate_rise = derate && !derate_q;
+  assign extend      = derate_rise ? adder_q : '0;
 
   // command decode
   logic is_act;
@@ -283,9 +326,11 @@ module fly_sched_timing
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          bank_act_q[r][b] <= step(bank_act_q[r][b], act_load[r][b], act_value[r][b]);
-          bank_rcd_q[r][b] <= step(bank_rcd_q[r][b], rcd_load[r][b], limit_q.rcd);
-          bank_pre_q[r][b] <= step(bank_pre_q[r][b], pre_load[r][b], pre_value[r][b]);
+          bank_act_q[r][b] <= step_add(bank_act_q[r][b], act_load[r][b], act_value[r][b],
+                                       extend.act);
+          bank_rcd_q[r][b] <= step_add(bank_rcd_q[r][b], rcd_load[r][b], limit_q.rcd, extend.rcd);
+          bank_pre_q[r][b] <= step_add(bank_pre_q[r][b], pre_load[r][b], pre_value[r][b],
+                                       extend.ras);
           bank_mwr_q[r][b] <= step(bank_mwr_q[r][b], mwr_load[r][b], limit_q.ccdmw);
           if (bank_touch[r][b] || !bank_open_q[r][b]) begin
             bank_idle_q[r][b] <= '0;
@@ -439,8 +484,8 @@ module fly_sched_timing
       rank_sr_r    <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_any_q[r]   <= step(rank_any_q[r], any_load[r], any_value[r]);
-        rank_act_q[r]   <= step(rank_act_q[r], ract_load[r], ract_value[r]);
+        rank_any_q[r]   <= step_add(rank_any_q[r], any_load[r], any_value[r], extend.rp);
+        rank_act_q[r]   <= step_add(rank_act_q[r], ract_load[r], ract_value[r], extend.rrd);
         rank_refpb_q[r] <= step(rank_refpb_q[r], refpb_load[r], limit_q.pbr2pbr);
         rank_exit_q[r]  <= step(rank_exit_q[r], exit_load[r], limit_q.cke);
         rank_zq_q[r]    <= step(rank_zq_q[r], zq_load[r], limit_q.zqcal);
