@@ -185,3 +185,24 @@ timing of a running set point.
 The refresh hold rises at the dispatch of a switch or PHY-update event and at a QUIESCE, and it is also held
 while ``dram_reset_n`` is low. Because a refresh picked in the cycle in which the hold rises still issues, the
 quiesce request waits two cycles after the hold before it trusts the channels' tRFC and tXSR status.
+
+The event unit keeps one pending flag per source and picks in the fixed order of the specification. A switch
+that needs a script is picked only while ``switch_ok`` of both channels' ``fly_status_if`` is high, and
+``switch_wait`` is driven to both refresh units while such a switch or a PHY update is pending, so that they
+pay debt down before the refresh hold rises. A boot flag, set by reset and cleared when the first software
+start is picked, blocks every other source in the same way as the fault hold, because the entries and the
+microcode are not valid before software has loaded them.
+
+A switch is answered in the cycle after its END or its fault. A fault that keeps the buses still sends the
+response, with ``fc_rsp_fault`` and ``fc_rsp_abort`` high, and leaves the fault hold set, so a second request
+stays pending until a recovery script ends.
+
+The PHY handshake unit starts a handshake only when ``phy_init_complete`` is high and ``phy_ctrlupd_ack`` is
+low, waiting in a state of its own under the same timeout as the steps. The PHY may still be finishing a
+request withdrawn by a reset, so the PHY inputs are sampled in reset as well, and the first cycle after reset
+sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low.
+
+The registers take APB read data at the end of the setup phase into a register that drives ``prdata`` and is
+cleared after the access phase. The read multiplexer is then timed from ``paddr`` to that register, not from
+``paddr`` to the port. A ``UC_DATA`` read keeps its wait state for the microcode RAM, whose output goes to
+``prdata`` in the second access cycle.

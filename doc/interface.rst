@@ -126,7 +126,8 @@ Signal               Dir   Width Notes
 ``fc_req_ready``     out   1     high when the request can be queued (at most one pending request)
 ``fc_req_sp``        in    2     target set point, 0 to 2 (3 is answered with an abort)
 ``fc_rsp_valid``     out   1     one-cycle pulse that answers a frequency change (see `Events`_)
-``fc_rsp_abort``     out   1     with ``fc_rsp_valid``: the switch was aborted, the origin set point is active
+``fc_rsp_abort``     out   1     with ``fc_rsp_valid``: the switch did not complete
+``fc_rsp_fault``     out   1     with ``fc_rsp_valid``: the script faulted, ``fc_rsp_abort`` is high too
 ``irq``              out   1     level, ``|(IRQ_STATUS & IRQ_ENABLE)``
 ==================== ===== ===== ==========================================================================
 
@@ -515,10 +516,15 @@ Each source holds one pending event, and events run one at a time. None is dispa
 set. After reset only a software start is dispatched until the first one has been, because the entry points
 and the microcode are not loaded before that, and events that arrive meanwhile stay pending. Of the pending
 events, a software start is dispatched first, then a PHY update, then a switch from the request port, then a
-switch from ``SEQ_CTRL.FC_REQ``. A second ``START`` or ``FC_REQ`` written while one is
-pending merges with it, and ``FC_REQ`` then takes the new ``FC_SP``. A PHY-update request that arrives
-during a script is served after it. While the buses are held after a fault (see `Faults`_), only a software
-start is dispatched.
+switch from ``SEQ_CTRL.FC_REQ``. A second ``START`` or ``FC_REQ`` written while one is pending merges with it,
+and ``FC_REQ`` then takes the new ``FC_SP``. A PHY-update request that arrives during a script is served after
+it. While the buses are held after a fault (see `Faults`_), only a software start is dispatched.
+
+A switch that runs a script is dispatched only in a cycle in which the refresh units of both channels allow it
+(see `Refresh`_). Until then it stays pending, and a switch from ``SEQ_CTRL.FC_REQ`` behind it waits as well.
+The refresh units are told while a switch that runs a script or a PHY update is pending, so that they can pay
+refresh debt down before the quiesce. A switch that needs no script, a software start and a PHY update are not
+held back by the refresh units.
 
 Every script runs with a target and an origin set point. A switch sets the target to the requested set point
 and the origin to the active one. A PHY update sets both to the active set point. A software start keeps those
@@ -527,18 +533,21 @@ of the previous event (both 0 after reset), so a recovery script can swap back t
 Every frequency-change event, whether from the request port or from ``SEQ_CTRL.FC_REQ``, is answered on
 ``fc_rsp_valid`` as follows.
 
-=============================================== =============================================================
-Case                                            Response
-=============================================== =============================================================
-switch to the active set point                  no script. ``fc_rsp_abort`` = 0 and FC_DONE, at the earliest
-                                                two cycles after the request handshake.
-switch to set point 3                           no script. ``fc_rsp_abort`` = 1 and FC_ABORT, with the same
-                                                timing.
-script ends with END, ABORT = 0                 ``fc_rsp_abort`` = 0 and FC_DONE
-script ends with END, ABORT = 1                 ``fc_rsp_abort`` = 1 and FC_ABORT
-script faults and releases the buses            ``fc_rsp_abort`` = 1, with SEQ_FAULT
-script faults and keeps the buses               no response. SEQ_FAULT tells software.
-=============================================== =============================================================
+===================================== ===== ===== ====================== ==========================================
+Case                                  Abort Fault Interrupts             Active set point afterwards
+===================================== ===== ===== ====================== ==========================================
+switch to the active set point        0     0     FC_DONE                unchanged
+switch to set point 3                 1     0     FC_ABORT               unchanged
+script ends with END, ABORT = 0       0     0     FC_DONE                as the script's swap marks left it
+script ends with END, ABORT = 1       1     0     FC_ABORT               as the script's swap marks left it
+script faults and releases the buses  1     1     FC_ABORT and SEQ_FAULT the origin, because no swap mark issued
+script faults and keeps the buses     1     1     FC_ABORT and SEQ_FAULT as the script's swap marks left it
+===================================== ===== ===== ====================== ==========================================
+
+Abort and Fault are ``fc_rsp_abort`` and ``fc_rsp_fault``, which are low when ``fc_rsp_valid`` is low. A switch
+that needs no script is answered at the earliest two cycles after the request handshake. A script is answered
+in the cycle after its END or its fault, also when the fault keeps the buses, so every accepted request gets
+exactly one response. A switch from ``SEQ_CTRL.FC_REQ`` gets the same response and interrupts.
 
 Instructions
 ~~~~~~~~~~~~
@@ -564,8 +573,9 @@ Opcode  Name    Fields and action
 4       PHY     [27:26] handshake (0 frequency change, 1 controller update, 2 PHY-update acknowledge),
                 [25:24] set point (0 target, 1 origin), [9:0] handler. Waits until the PHY is at
                 rest (``phy_init_complete`` high and ``phy_ctrlupd_ack`` low), then runs the whole
-                handshake. The wait for rest and each step take at most ``TIMEOUT`` + 1 cycles. On a
-                timeout the request is withdrawn and the script jumps to the handler.
+                handshake. The wait for rest and the first step together take at most ``TIMEOUT``
+                + 1 cycles, and each later step at most ``TIMEOUT`` + 1. On a timeout the request is
+                withdrawn and the script jumps to the handler.
 5       WREG    [27:24] register (below), [23:0] value.
 6       BR      [27:24] condition, [23] negate, [9:0] target.
 7       CALL    [9:0] target. The return stack is four deep.
@@ -658,6 +668,14 @@ The sequencer releases the buses and the refresh hold at a fault only if no swap
 last END and no PHY handshake is open. A handshake that timed out stays open until the PHY is back at rest.
 Otherwise it keeps them, because the active bank may not match the DRAM and the PHY, until a software start of
 a recovery script or reset. ``SEQ_HALTED`` stays set until the next script is dispatched.
+
+After a fault that keeps the buses, ``STATUS`` shows ``SEQ_HALTED``, ``SEQ_OWNS_BUS``, the faulting word in
+``SEQ_PC`` and the set point of the last swap mark in ``ACTIVE_SP``. The DRAM's operating FSP and the PHY may be
+at that set point or at the origin, depending on the steps the script had passed. Software recovers with a
+software start of a recovery script, which runs with the target and origin of the faulted switch. The script
+must bring the active bank, the DRAM and the PHY to one set point, for example with a swap-marked MRW of MR13
+to the origin and a frequency-change handshake to the origin, and end with END, which releases the buses and
+the refresh hold. Switch requests that waited meanwhile are then dispatched and answered as usual.
 
 Refresh and power
 -----------------
@@ -792,7 +810,8 @@ APB write to the active timing bank while traffic is enabled        PSLVERR, no 
 microcode access or inactive-bank write without hold or while       PSLVERR, no effect
 the sequencer runs
 POLL or PHY handshake timeout                                       request withdrawn, jump to the handler
-fault (see `Faults`_)                                               sequencer halts, SEQ_FAULT
+fault (see `Faults`_)                                               sequencer halts, SEQ_FAULT, and in a switch
+                                                                    FC_ABORT and a response as in `Events`_
 MR4 result whose table entry has OVERTEMP                           OVERTEMP, that entry's refresh rate
 refresh debt past its limit                                         REF_OVERDUE, refresh forced
 frequency change answered                                           FC_DONE or FC_ABORT and ``fc_rsp_valid`` as in

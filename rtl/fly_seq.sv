@@ -95,9 +95,13 @@ module fly_seq
   logic                                      ev_fault;
   logic                                      rsp_valid;
   logic                                      rsp_abort;
+  logic                                      rsp_fault;
+  logic       [   NUM_CH-1:0]                switch_ok_ch;
+  logic                                      switch_wait;
 
   // phy outputs before the reset gate
   logic                                      init_start_q;
+  logic       [     SP_W-1:0]                init_freq_q;
   logic                                      ctrlupd_req_q;
   logic                                      phyupd_ack_q;
 
@@ -134,7 +138,8 @@ module fly_seq
 
     assign sr_ch[c]     = (|status[c].sr) || (|sched_sr[c]);
     assign derate_ch[c] = status[c].derate;
-    assign status[c].switch_wait = 1'b0;
+    assign switch_ok_ch[c] = status[c].switch_ok;
+    assign status[c].switch_wait = switch_wait;
 
     // mrr results for scripts
     always_ff @(posedge clk) begin
@@ -152,19 +157,20 @@ module fly_seq
     assign mrr_value[c] = mrr_data_q[c][OP_W-1:0];
   end
 
+  // phy inputs are sampled in reset too, so the first cycle after it sees the phy as it is
+  always_ff @(posedge clk) begin
+    init_complete_q <= phy_init_complete;
+    ctrlupd_ack_q   <= phy_ctrlupd_ack;
+    phyupd_req_q    <= phy_phyupd_req;
+  end
+
   // status sampling
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_complete_q <= 1'b0;
-      ctrlupd_ack_q   <= 1'b0;
-      phyupd_req_q    <= 1'b0;
       debt_any_q      <= 1'b0;
       self_ref_any_q  <= 1'b0;
       derate_any_q    <= 1'b0;
     end else begin
-      init_complete_q <= phy_init_complete;
-      ctrlupd_ack_q   <= phy_ctrlupd_ack;
-      phyupd_req_q    <= phy_phyupd_req;
       debt_any_q      <= |debt_ch;
       self_ref_any_q  <= |sr_ch;
       derate_any_q    <= |derate_ch;
@@ -189,11 +195,13 @@ module fly_seq
     .phyupd_entry (regs.phyupd_entry),
     .enable       (event_enable),
     .start_only   (fault_hold),
+    .switch_ok    (&switch_ok_ch),
     .active_sp    (cfg.active_sp),
     .disp_valid   (disp_valid),
     .disp_kind    (disp_kind),
     .disp_target  (disp_target),
     .disp_entry   (disp_entry),
+    .switch_wait  (switch_wait),
     .done_now     (done_now),
     .abort_now    (abort_now)
   );
@@ -248,7 +256,8 @@ module fly_seq
     .ev_fc_abort  (ev_fc_abort),
     .ev_fault     (ev_fault),
     .rsp_valid    (rsp_valid),
-    .rsp_abort    (rsp_abort)
+    .rsp_abort    (rsp_abort),
+    .rsp_fault    (rsp_fault)
   );
 
   fly_seq_bus u_bus (
@@ -293,7 +302,7 @@ module fly_seq
     .ctrlupd_ack  (ctrlupd_ack_q),
     .phyupd_req   (phyupd_req_q),
     .init_start   (init_start_q),
-    .init_freq    (phy_init_freq),
+    .init_freq    (init_freq_q),
     .ctrlupd_req  (ctrlupd_req_q),
     .phyupd_ack   (phyupd_ack_q)
   );
@@ -331,8 +340,9 @@ module fly_seq
   assign fc_req_ready     = fc_ready && rst_n;
   assign fc_rsp_valid     = (rsp_valid || done_now || abort_now) && rst_n;
   assign fc_rsp_abort     = (rsp_abort || abort_now) && rst_n;
-  assign fc_rsp_fault     = 1'b0;
+  assign fc_rsp_fault     = rsp_fault && rst_n;
   assign phy_init_start   = init_start_q && rst_n;
+  assign phy_init_freq    = rst_n ? init_freq_q : '0;
   assign phy_ctrlupd_req  = ctrlupd_req_q && rst_n;
   assign phy_phyupd_ack   = phyupd_ack_q && rst_n;
   assign dram_reset_n     = dram_reset_n_q && rst_n;

@@ -22,7 +22,15 @@ module fly_seq_chk
   input logic                  phy_phyupd_req,
   input logic                  fc_req_ready,
   input logic                  fc_rsp_valid,
-  input logic                  dram_reset_n
+  input logic                  fc_rsp_abort,
+  input logic                  fc_rsp_fault,
+  input logic                  dram_reset_n,
+  input logic                  init_complete_q,
+  input logic                  ctrlupd_ack_q,
+  input logic     [NUM_CH-1:0] switch_ok,
+  input logic                  switch_wait,
+  input logic                  disp_valid,
+  input seq_event_e            disp_kind
 );
 
   default clocking cb @(posedge clk);
@@ -83,15 +91,36 @@ module fly_seq_chk
   assert property (phy_init_start && $past(phy_init_start) |-> $stable(phy_init_freq))
   else $error("phy_init_freq changed during a frequency change");
 
+  a_rest_before_start :
+  assert property ($rose(phy_init_start) || $rose(phy_ctrlupd_req) |-> $past(init_complete_q && !ctrlupd_ack_q))
+  else $error("phy handshake started with the phy not at rest");
+
   a_phyupd_ack :
   assert property ($rose(phy_phyupd_ack) |-> $past(phy_phyupd_req))
   else $error("phy_phyupd_ack raised without a request");
+
+  // switch dispatch and response
+  a_switch_ok :
+  assert property (disp_valid && (disp_kind == EV_FC) |-> &switch_ok)
+  else $error("switch dispatched while a refresh unit held it off");
+
+  a_switch_wait :
+  assert property (disp_valid && (disp_kind == EV_FC) |-> switch_wait)
+  else $error("switch dispatched without switch_wait");
+
+  a_rsp_qualifiers :
+  assert property (!fc_rsp_valid |-> !fc_rsp_abort && !fc_rsp_fault)
+  else $error("fc_rsp_abort or fc_rsp_fault without fc_rsp_valid");
+
+  a_rsp_fault_abort :
+  assert property (fc_rsp_fault |-> fc_rsp_abort)
+  else $error("fault response without abort");
 
   // reset values
   a_reset_outputs :
   assert property (
     @(posedge clk) disable iff (1'b0) !rst_n |-> !phy_init_start && !phy_ctrlupd_req && !phy_phyupd_ack &&
-                              !fc_req_ready && !fc_rsp_valid && !dram_reset_n
+                              !fc_req_ready && !fc_rsp_valid && !dram_reset_n && (phy_init_freq == '0)
   )
   else $error("sequencer output active in reset");
 
@@ -119,5 +148,13 @@ bind fly_seq fly_seq_chk u_seq_chk (
   .phy_phyupd_req (phy_phyupd_req),
   .fc_req_ready   (fc_req_ready),
   .fc_rsp_valid   (fc_rsp_valid),
-  .dram_reset_n   (dram_reset_n)
+  .fc_rsp_abort   (fc_rsp_abort),
+  .fc_rsp_fault   (fc_rsp_fault),
+  .dram_reset_n   (dram_reset_n),
+  .init_complete_q(init_complete_q),
+  .ctrlupd_ack_q  (ctrlupd_ack_q),
+  .switch_ok      (switch_ok_ch),
+  .switch_wait    (switch_wait),
+  .disp_valid     (disp_valid),
+  .disp_kind      (disp_kind)
 );

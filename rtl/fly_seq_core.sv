@@ -62,7 +62,8 @@ module fly_seq_core
   output logic ev_fc_abort,
   output logic ev_fault,
   output logic rsp_valid,
-  output logic rsp_abort
+  output logic rsp_abort,
+  output logic rsp_fault
 );
 
   localparam int PC_W = UC_ADDR_W + 1;
@@ -128,6 +129,7 @@ module fly_seq_core
   logic                                       ev_fault_q;
   logic                                       rsp_valid_q;
   logic                                       rsp_abort_q;
+  logic                                       rsp_fault_q;
 
   // decode
   uc_op_e                                     opcode;
@@ -451,13 +453,14 @@ module fly_seq_core
       ev_fault_q    <= 1'b0;
       rsp_valid_q   <= 1'b0;
       rsp_abort_q   <= 1'b0;
+      rsp_fault_q   <= 1'b0;
     end else begin
       ev_fc_done_q  <= end_script && !end_abort && (kind_q == EV_FC);
-      ev_fc_abort_q <= end_script && end_abort;
+      ev_fc_abort_q <= (end_script && end_abort) || (fault && (kind_q == EV_FC));
       ev_fault_q    <= fault;
-      // a switch that faults is answered only once the origin is known to be active
-      rsp_valid_q   <= (kind_q == EV_FC) && (end_script || (fault && !keep_bus));
+      rsp_valid_q   <= (kind_q == EV_FC) && (end_script || fault);
       rsp_abort_q   <= end_abort || fault;
+      rsp_fault_q   <= fault;
     end
   end
 
@@ -508,5 +511,6 @@ module fly_seq_core
   assign ev_fault     = ev_fault_q;
   assign rsp_valid    = rsp_valid_q;
   assign rsp_abort    = rsp_valid_q && rsp_abort_q;
+  assign rsp_fault    = rsp_valid_q && rsp_fault_q;
 
 endmodule

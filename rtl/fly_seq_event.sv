@@ -21,11 +21,13 @@ module fly_seq_event
   // dispatch
   input  logic                       enable,
   input  logic                       start_only,
+  input  logic                       switch_ok,
   input  logic       [     SP_W-1:0] active_sp,
   output logic                       disp_valid,
   output seq_event_e                 disp_kind,
   output logic       [     SP_W-1:0] disp_target,
   output logic       [UC_ADDR_W-1:0] disp_entry,
+  output logic                       switch_wait,
 
   // switches that need no script
   output logic done_now,
@@ -39,6 +41,7 @@ module fly_seq_event
   logic [     SP_W-1:0] port_sp_q;
   logic                 reg_pend_q;
   logic [     SP_W-1:0] reg_sp_q;
+  logic                 boot_q;
   logic                 done_now_q;
   logic                 abort_now_q;
 
@@ -47,24 +50,48 @@ module fly_seq_event
   logic                 pick_port;
   logic                 pick_reg;
   logic                 pick_fc;
+  logic                 start_only_all;
+  logic                 fc_pend;
+  logic                 fc_go;
   logic [     SP_W-1:0] fc_sp;
   logic                 fc_bad_sp;
+  logic                 fc_needs_script;
   logic                 fc_no_script;
+  logic                 port_needs_script;
+  logic                 reg_needs_script;
   logic                 port_accept;
   logic [UC_ADDR_W-1:0] fc_addr;
 
-  // selection: software start, phy update, port switch, register switch
-  assign pick_start = enable && start_pend_q;
-  assign pick_upd = enable && !start_only && !start_pend_q && upd_pend_q;
-  assign pick_port = enable && !start_only && !start_pend_q && !upd_pend_q && port_pend_q;
-  assign pick_reg   = enable && !start_only && !start_pend_q && !upd_pend_q && !port_pend_q &&
-                      reg_pend_q;
-  assign pick_fc = pick_port || pick_reg;
-  assign fc_sp = pick_port ? port_sp_q : reg_sp_q;
+  // after reset nothing but a software start runs until the first one has been dispatched
+  assign start_only_all = start_only || boot_q;
 
   // set point 3 does not exist and ends as an abort
-  assign fc_bad_sp = (int'(fc_sp) >= NUM_SP);
-  assign fc_no_script = pick_fc && (fc_bad_sp || (fc_sp == active_sp));
+  function automatic logic needs_script(logic [SP_W-1:0] sp, logic [SP_W-1:0] active);
+    return (int'(sp) < NUM_SP) && (sp != active);
+  endfunction
+
+  assign port_needs_script = needs_script(port_sp_q, active_sp);
+  assign reg_needs_script  = needs_script(reg_sp_q, active_sp);
+
+  // selection: software start, phy update, port switch, register switch
+  // a switch that quiesces waits for both refresh units to allow it
+  assign fc_pend         = port_pend_q || reg_pend_q;
+  assign fc_sp           = port_pend_q ? port_sp_q : reg_sp_q;
+  assign fc_bad_sp       = (int'(fc_sp) >= NUM_SP);
+  assign fc_needs_script = port_pend_q ? port_needs_script : reg_needs_script;
+  assign fc_go           = enable && !start_only_all && !start_pend_q && !upd_pend_q && fc_pend &&
+                           (switch_ok || !fc_needs_script);
+
+  assign pick_start   = enable && start_pend_q;
+  assign pick_upd     = enable && !start_only_all && !start_pend_q && upd_pend_q;
+  assign pick_port    = fc_go && port_pend_q;
+  assign pick_reg     = fc_go && !port_pend_q;
+  assign pick_fc      = fc_go;
+  assign fc_no_script = fc_go && !fc_needs_script;
+
+  // quiescing events that wait for dispatch
+  assign switch_wait = upd_pend_q || (port_pend_q && port_needs_script) ||
+                       (reg_pend_q && reg_needs_script);
 
   always_comb begin
     fc_addr = fc_entry[0];
@@ -104,8 +131,13 @@ module fly_seq_event
       port_sp_q    <= '0;
       reg_pend_q   <= 1'b0;
       reg_sp_q     <= '0;
+      boot_q       <= 1'b1;
     end else begin
       upd_prev_q <= phyupd_req;
+
+      if (pick_start) begin
+        boot_q <= 1'b0;
+      end
 
       if (sw_start) begin
         start_pend_q <= 1'b1;

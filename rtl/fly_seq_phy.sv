@@ -29,6 +29,7 @@ module fly_seq_phy
 
   typedef enum logic [2:0] {
     P_IDLE,
+    P_REST,
     P_FREQ_TAKE,
     P_FREQ_DONE,
     P_CTRL_ACK,
@@ -49,11 +50,27 @@ module fly_seq_phy
   logic                       step_met;
   logic                       step_expired;
   logic                       phy_quiet;
+  logic                       at_rest;
+  phy_state_e                 first_step;
+  phy_op_e                    first_op;
+
+  // a handshake starts only with the phy at rest, which it may not be after a withdrawn request or a reset
+  assign at_rest  = init_complete && !ctrlupd_ack;
+  assign first_op = (state_q == P_REST) ? open_op_q : op;
+
+  always_comb begin
+    unique case (first_op)
+      PHY_FREQ:    first_step = P_FREQ_TAKE;
+      PHY_CTRLUPD: first_step = P_CTRL_ACK;
+      default:     first_step = phyupd_req ? P_UPD_DROP : P_IDLE;
+    endcase
+  end
 
   // wait condition of each step
   always_comb begin
     step_met = 1'b0;
     unique case (state_q)
+      P_REST:      step_met = at_rest;
       P_FREQ_TAKE: step_met = !init_complete;
       P_FREQ_DONE: step_met = init_complete;
       P_CTRL_ACK:  step_met = ctrlupd_ack;
@@ -71,13 +88,10 @@ module fly_seq_phy
     unique case (state_q)
       P_IDLE: begin
         if (start) begin
-          unique case (op)
-            PHY_FREQ:    state_d = P_FREQ_TAKE;
-            PHY_CTRLUPD: state_d = P_CTRL_ACK;
-            default:     state_d = phyupd_req ? P_UPD_DROP : P_IDLE;
-          endcase
+          state_d = at_rest ? first_step : P_REST;
         end
       end
+      P_REST:      state_d = step_met ? first_step : state_q;
       P_FREQ_TAKE: state_d = step_met ? P_FREQ_DONE : state_q;
       P_CTRL_ACK:  state_d = step_met ? P_CTRL_DROP : state_q;
       default:     state_d = step_met ? P_IDLE : state_q;
@@ -96,10 +110,11 @@ module fly_seq_phy
   end
 
   // step timer
+  // the wait for rest shares its time with the first step, which keeps a handshake within two timeouts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (state_d != state_q) begin
+    end else if ((state_d != state_q) && (state_q != P_REST)) begin
       count_q <= timeout;
     end else if (count_q != '0) begin
       count_q <= count_q - 1'b1;

@@ -43,6 +43,9 @@ TFC = {0: 134, 1: 67, 2: 34}  # 250 ns in cycles of the target clock
 def init():
     p = Prog(BASE['init'])
     p.emit(QUIESCE, "init: take both buses before the dram leaves reset")
+    p.emit(wreg('TIMEOUT', 65535), "a phy busy from before the reset must settle in this time")
+    p.emit(phy(0, 0, 'lost'), "phy to set point 0, it may be elsewhere after a reset")
+    p.emit(wreg('TIMEOUT', 0xffffff), "")
     p.emit(wait(200), "reset held low")
     p.emit(wreg('DRAM_RESET', 1), "release dram reset")
     p.emit(wait(2000), "tINIT3 and tINIT5, shortened for simulation")
@@ -55,6 +58,8 @@ def init():
     p.emit(cmd('MPC', 0, 0x51), "ZQCal latch, held off by tZQCAL")
     p.emit(RELEASE, "")
     p.emit(end(), "")
+    p.label('lost')
+    p.emit(ILLEGAL, "phy lost: halt and keep the buses")
     return p
 
 def fc(sp):

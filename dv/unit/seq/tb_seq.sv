@@ -15,6 +15,7 @@ module tb_seq;
 
   logic                    clk;
   logic                    rst_n;
+  logic                    phy_rst_n;
   longint                  cycle;
   int                      errors;
   string                   test_name;
@@ -111,6 +112,7 @@ module tb_seq;
   logic     [NUM_CH-1:0]                     gnt;
   logic     [NUM_CH-1:0]                     issued;
   logic     [NUM_CH-1:0]                     rfc_busy;
+  logic     [NUM_CH-1:0]                     switch_ok;
   int                                        gnt_delay   [NUM_CH];
   int                                        issue_wait  [NUM_CH];
   int                                        gnt_count   [NUM_CH];
@@ -134,6 +136,7 @@ module tb_seq;
     assign u_status_if[c].sr          = '0;
     assign u_status_if[c].ev_overtemp = 1'b0;
     assign u_status_if[c].ev_overdue  = 1'b0;
+    assign u_status_if[c].switch_ok   = switch_ok[c];
     assign u_status_if[c].rdq_count   = 6'(c + 3);
     assign u_status_if[c].wrq_count   = 5'(c + 1);
 
@@ -199,15 +202,21 @@ module tb_seq;
   int              phyupd_count;
   int              ctrlupd_count;
   logic [SP_W-1:0] phy_sp;
+  logic            init_start_q;
 
+  // the phy keeps its own reset, so a request withdrawn by a controller reset still finishes
   always @(posedge clk) begin
-    if (!rst_n) begin
+    init_start_q <= phy_init_start;
+    if (!phy_rst_n) begin
       phy_init_complete <= 1'b1;
       phy_ctrlupd_ack   <= 1'b0;
       phy_sp            <= '0;
       init_count        <= 0;
       ctrlupd_count     <= 0;
     end else begin
+      if (phy_init_start && !init_start_q && !phy_init_complete) begin
+        fail("phy_init_start raised while phy_init_complete was low");
+      end
       if (phy_init_start && phy_init_complete && init_count == 0 && !init_no_answer) begin
         phy_init_complete <= 1'b0;
         init_count        <= init_cycles;
@@ -231,7 +240,7 @@ module tb_seq;
         if (phyupd_count == phyupd_cycles) phy_phyupd_req <= 1'b0;
         phyupd_count <= phyupd_count + 1;
       end
-      if ((|u_seq_if[0].cmd_valid || |u_seq_if[1].cmd_valid) && phy_init_start) begin
+      if (rst_n && (|u_seq_if[0].cmd_valid || |u_seq_if[1].cmd_valid) && phy_init_start) begin
         fail("sequencer command during a frequency change");
       end
     end
@@ -240,12 +249,16 @@ module tb_seq;
   // request port monitor
   int rsp_count;
   int rsp_abort_count;
+  int rsp_fault_count;
 
   always @(posedge clk) begin
     if (rst_n && fc_rsp_valid) begin
       rsp_count++;
       if (fc_rsp_abort) rsp_abort_count++;
+      if (fc_rsp_fault) rsp_fault_count++;
+      if (fc_rsp_fault && !fc_rsp_abort) fail("fault response without abort");
     end
+    if (rst_n && !fc_rsp_valid && (fc_rsp_abort || fc_rsp_fault)) fail("fc_rsp_abort or fc_rsp_fault without fc_rsp_valid");
   end
 
   // swap monitor: the bank changes at the edge of the marked command
@@ -378,13 +391,15 @@ module tb_seq;
     fc_req_valid <= 1'b0;
   endtask
 
-  task automatic expect_rsp(input int count, input int aborts, input longint limit = 20000);
+  task automatic expect_rsp(input int count, input int aborts, input longint limit = 20000, input int faults = 0);
     longint start;
     start = cycle;
     while (rsp_count < count && cycle - start < limit) @(posedge clk);
     if (rsp_count != count) fail($sformatf("%0d switch responses, expected %0d", rsp_count, count));
     if (rsp_abort_count != aborts)
       fail($sformatf("%0d aborted responses, expected %0d", rsp_abort_count, aborts));
+    if (rsp_fault_count != faults)
+      fail($sformatf("%0d fault responses, expected %0d", rsp_fault_count, faults));
   endtask
 
   function automatic int count_cmd(int c, cmd_e code, int ma = -1);
@@ -419,6 +434,7 @@ module tb_seq;
     cycle             = 0;
     errors            = 0;
     rst_n             = 1'b0;
+    phy_rst_n         = 1'b0;
     psel              = 1'b0;
     penable           = 1'b0;
     pwrite            = 1'b0;
@@ -434,10 +450,12 @@ module tb_seq;
     ctrlupd_no_answer = 0;
     init_cycles       = 20;
     rfc_busy          = '0;
+    switch_ok         = '1;
     debt              = '0;
     refab_count       = 0;
     rsp_count         = 0;
     rsp_abort_count   = 0;
+    rsp_fault_count   = 0;
     swaps             = 0;
     for (int c = 0; c < NUM_CH; c++) gnt_delay[c] = $urandom_range(1, 30);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "seq_init";
@@ -447,7 +465,8 @@ module tb_seq;
       fail("outputs active before the first edge of reset");
     end
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n     <= 1'b1;
+    phy_rst_n <= 1'b1;
     run_test(test_name);
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST %s PASSED", test_name);

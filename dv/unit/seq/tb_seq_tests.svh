@@ -278,7 +278,7 @@ task automatic test_abort();
   if (mr[0][13] !== 'hc0) fail("MR13 after the switch that followed the abort");
 endtask
 
-// a fault after the swap keeps the buses until a recovery script
+// a fault after the swap keeps the buses until a recovery script, and the switch is answered at the fault
 task automatic test_fault_hold();
   setup();
   run_init();
@@ -286,20 +286,128 @@ task automatic test_fault_hold();
   load_words(SCRATCH_BASE + 16, '{uc_cmd(CMD_MRW, 13, 'h00, 2), UC_RELEASE, 32'h0});
   reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(SCRATCH_BASE), 6'd0, 10'(ENTRY_FC0)});
   fc_port(1);
+  expect_rsp(1, 1, 2000, 1);
   wait_idle();
   check_status(1, 1, 1);
-  if (rsp_count != 0) fail("switch answered although the buses are held");
-  check_irq(5'b00100);
+  check_irq(5'b00110);
 
-  // a switch request waits while the buses are held
+  // a switch request waits while the buses are held and is answered after the recovery
   fc_port(2);
   repeat (50) @(posedge clk);
   check_status(1, 1, 1);
+  if (rsp_count != 1) fail("switch answered while the buses are held");
   load_words(SCRATCH_BASE + 17, '{UC_RELEASE});
   start_at(SCRATCH_BASE + 16);
-  expect_rsp(1, 0);
+  expect_rsp(2, 1, 20000, 1);
   wait_idle();
   check_status(0, 0, 2);
+  check_irq(5'b00001);
+
+  // the same fault from SEQ_CTRL.FC_REQ, with a port request behind it
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(SCRATCH_BASE), 6'd0, 10'(ENTRY_FC0)});
+  reg_write(REG_SEQ_CTRL, 32'h6);
+  expect_rsp(3, 2, 2000, 2);
+  wait_idle();
+  check_status(1, 1, 1);
+  check_irq(5'b00110);
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(ENTRY_FC1), 6'd0, 10'(ENTRY_FC0)});
+  fc_port(0);
+  repeat (50) @(posedge clk);
+  if (rsp_count != 3) fail("switch answered while the buses are held");
+  start_at(SCRATCH_BASE + 16);
+  expect_rsp(4, 2, 20000, 2);
+  wait_idle();
+  check_status(0, 0, 0);
+  check_irq(5'b00001);
+endtask
+
+// every script word that the specification makes illegal in a CMD ends the script with a fault that releases
+// the buses, and nothing reaches the channels
+task automatic test_illegal(input cmd_e code, input int rank);
+  logic [31:0] status;
+  setup();
+  reg_write(REG_DEV, 32'h0000_1001);
+  run_init();
+  clear_log();
+  load_words(SCRATCH_BASE, '{UC_QUIESCE, uc_cmd(CMD_MRW, 1, 'h74), uc_cmd(code, 5, 0, 0, 3, rank), UC_RELEASE,
+                             32'h0});
+  start_at(SCRATCH_BASE);
+  wait_idle();
+  check_status(1, 0, 0);
+  reg_read(REG_STATUS, status);
+  if (int'(status[25:16]) != SCRATCH_BASE + 2) fail($sformatf("SEQ_PC %03h at the fault", status[25:16]));
+  check_irq(5'b00100);
+  if (u_seq_if[0].ref_hold || u_seq_if[1].ref_hold) fail("refresh hold kept after a fault that releases the buses");
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (log_cmd[c].size() != 1) fail($sformatf("ch%0d: %0d commands, expected only the MRW", c, log_cmd[c].size()));
+  end
+
+  // the same word in a switch script is answered as an abort with a fault
+  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(SCRATCH_BASE), 6'd0, 10'(ENTRY_FC0)});
+  fc_port(1);
+  expect_rsp(1, 1, 2000, 1);
+  wait_idle();
+  check_status(1, 0, 0);
+  check_irq(5'b00110);
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (log_cmd[c].size() != 2) fail($sformatf("ch%0d: %0d commands, expected the two MRW", c, log_cmd[c].size()));
+  end
+
+  // with one rank the mask loses rank 1, so an MRR to both ranks is legal
+  if (code == CMD_MRR) begin
+    reg_write(REG_DEV, 32'h0000_1000);
+    start_at(SCRATCH_BASE);
+    wait_idle();
+    check_status(0, 0, 0);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (log_cmd[c].size() != 4 || log_cmd[c][3].cmd != CMD_MRR || log_cmd[c][3].cs !== 2'b01) begin
+        fail($sformatf("ch%0d: one-rank MRR to both ranks not sent to rank 0", c));
+      end
+    end
+  end
+endtask
+
+// a switch waits while a refresh unit holds it off, and switch_wait tells the refresh units
+task automatic test_switch_ok();
+  setup();
+  run_init();
+  switch_ok <= 2'b10;
+  reg_write(REG_SEQ_CTRL, 32'h6);
+  repeat (3) @(posedge clk);
+  if (!u_status_if[0].switch_wait || !u_status_if[1].switch_wait) fail("switch_wait low with a switch pending");
+  repeat (200) @(posedge clk);
+  if (u_seq_if[0].ref_hold || rsp_count != 0) fail("switch dispatched while switch_ok was low");
+  if (!u_status_if[0].switch_wait) fail("switch_wait dropped before dispatch");
+
+  // a switch to the active set point needs no script and is answered at once
+  fc_port(0);
+  expect_rsp(1, 0, 50);
+
+  // a phy update is not held off
+  phyupd_count = 0;
+  phy_phyupd_req = 1'b1;
+  wait (phy_phyupd_ack);
+  wait (!phy_phyupd_ack);
+  wait_idle();
+  if (rsp_count != 1) fail("switch dispatched while switch_ok was low");
+  switch_ok <= 2'b01;
+  repeat (100) @(posedge clk);
+  if (u_seq_if[0].ref_hold || rsp_count != 1) fail("switch dispatched while switch_ok was low");
+
+  // dispatch as soon as both allow it
+  @(posedge clk);
+  switch_ok <= 2'b11;
+  @(posedge clk);
+  #0;
+  if (!u_seq_if[0].ref_hold) begin
+    @(posedge clk);
+    #0;
+  end
+  if (!u_seq_if[0].ref_hold) fail("switch not dispatched once switch_ok rose");
+  repeat (2) @(posedge clk);
+  if (u_status_if[0].switch_wait) fail("switch_wait high after dispatch");
+  expect_rsp(2, 0);
+  check_status(0, 0, 1);
 endtask
 
 // a fault before any swap releases the buses
@@ -464,16 +572,18 @@ task automatic test_reset();
   setup();
   run_init();
   init_no_finish = 1;
+  init_cycles = 3000;
   fc_port(1);
   wait (phy_init_start);
   repeat (3) @(posedge clk);
+  if (phy_init_complete || phy_init_freq !== 2'd1) fail("phy has not taken the request to set point 1");
   fork
     apply_reset(4);
     begin
       @(negedge rst_n);
       #0;
       if (pready !== 1'b0 || fc_req_ready !== 1'b0 || phy_init_start !== 1'b0 || dram_reset_n !== 1'b0 ||
-          irq !== 1'b0 || fc_rsp_valid !== 1'b0) begin
+          irq !== 1'b0 || fc_rsp_valid !== 1'b0 || phy_init_freq !== 2'd0) begin
         fail("outputs active in reset");
       end
     end
@@ -492,12 +602,74 @@ task automatic test_reset();
   if (u_seq_if[0].quiesce_req || u_cfg_if.active_sp !== 0) fail("sequencer state after reset");
   if (!u_seq_if[0].ref_hold || !u_seq_if[1].ref_hold) fail("refresh not held while the dram is in reset");
   if (u_cfg_if.tim.rcd !== 8'd10) fail("timing after reset");
-  wait (phy_init_complete);
+
+  // the init script waits for the phy to finish the withdrawn request, then brings it to set point 0
   setup();
-  run_init();
+  if (phy_init_complete) fail("phy finished the withdrawn request before the init script");
+  reg_write(REG_SEQ_CTRL, 32'h1);
+  wait (phy_init_complete);
+  if (phy_sp !== 2'd0) fail("withdrawn request changed the phy set point");
+  init_cycles = 20;
+  wait (phy_init_start);
+  if (phy_init_freq !== 2'd0) fail("init script did not bring the phy to set point 0");
+  wait_idle();
+  check_status(0, 0, 0);
+  if (dram_reset_n !== 1'b1) fail("dram reset still asserted after init");
   fc_port(2);
   expect_rsp(1, 0);
   check_status(0, 0, 2);
+  if (phy_sp !== 2'd2) fail("phy not at set point 2");
+endtask
+
+// a phy update requested in reset waits for the first software start and runs after its script, ahead of a
+// switch requested in the first cycle after reset
+task automatic test_reset_phyupd();
+  longint ack_cycle;
+  longint dram_cycle;
+  setup();
+  run_init();
+  fork
+    apply_reset(6);
+    begin
+      @(negedge rst_n);
+      repeat (2) @(posedge clk);
+      phyupd_count = 0;
+      phy_phyupd_req = 1'b1;
+    end
+  join
+  @(negedge clk);
+  if (!fc_req_ready) fail("fc_req_ready low in the first cycle after reset");
+  fc_req_valid <= 1'b1;
+  fc_req_sp    <= 2'd1;
+  @(posedge clk);
+  fc_req_valid <= 1'b0;
+  repeat (300) @(posedge clk);
+  if (phy_phyupd_ack || u_seq_if[0].ref_hold !== 1'b1 || u_seq_if[0].quiesce_req || rsp_count != 0) begin
+    fail("event dispatched before the first software start");
+  end
+  if (!u_status_if[0].switch_wait) fail("switch_wait low with events pending");
+
+  // the init script runs first, then the phy update, then the switch
+  setup();
+  repeat (100) @(posedge clk);
+  if (phy_phyupd_ack || u_seq_if[0].quiesce_req) fail("event dispatched before the first software start");
+  fork
+    begin
+      wait (dram_reset_n);
+      dram_cycle = cycle;
+    end
+    begin
+      wait (phy_phyupd_ack);
+      ack_cycle = cycle;
+    end
+    reg_write(REG_SEQ_CTRL, 32'h1);
+  join
+  if (ack_cycle <= dram_cycle) fail("phy update served before the init script");
+  if (rsp_count != 0) fail("switch served before the phy update");
+  wait (!phy_phyupd_req);
+  expect_rsp(1, 0);
+  wait_idle();
+  check_status(0, 0, 1);
 endtask
 
 task automatic run_test(input string name);
@@ -513,6 +685,12 @@ task automatic run_test(input string name);
     "seq_phyupd":       test_phyupd();
     "seq_timeout":      test_timeout();
     "seq_reset":        test_reset();
+    "seq_reset_phyupd": test_reset_phyupd();
+    "seq_switch_ok":    test_switch_ok();
+    "seq_illegal_rd":   test_illegal(CMD_RD, 1);
+    "seq_illegal_wr":   test_illegal(CMD_WR, 1);
+    "seq_illegal_mwr":  test_illegal(CMD_MWR, 1);
+    "seq_illegal_mrr":  test_illegal(CMD_MRR, 3);
     default:            fail($sformatf("unknown test %s", name));
   endcase
 endtask
