@@ -32,13 +32,17 @@ module tb_refresh;
   int                    ack_delay;
   int                    wait_count;
   logic                  hold_ack;
+  logic                  gate_unforced;
+  int                    gap_credit;
   logic                  broadcast_late;
   logic                  late_valid;
   phy_cmd_t              late_cmd;
   logic     [       2:0] mr4_code_low;
   logic     [       2:0] mr4_code_high;
-  int                    mrr_countdown;
-  logic     [RANK_W-1:0] mrr_rank_q;
+  // MRR results return six cycles after the acknowledge, in order
+  int                    mrr_due        [$];
+  int                    mrr_rank_queue [$];
+  int                    cycle;
 
   int                    refab_count    [NUM_RANKS];
   int                    refpb_count    [NUM_RANKS] [NUM_BANKS];
@@ -86,7 +90,13 @@ module tb_refresh;
   always_comb begin
     ref_if.req_ack = 1'b0;
     if (ref_if.req_valid && !hold_ack && !script_valid) begin
-      ref_if.req_ack = ref_if.req_forced ? 1'b1 : (wait_count >= ack_delay);
+      if (ref_if.req_forced) begin
+        ref_if.req_ack = 1'b1;
+      end else if (gate_unforced) begin
+        ref_if.req_ack = (gap_credit > 0);
+      end else begin
+        ref_if.req_ack = (wait_count >= ack_delay);
+      end
     end
   end
 
@@ -110,24 +120,28 @@ module tb_refresh;
       wait_count    <= 0;
       late_valid    <= 1'b0;
       late_cmd      <= '0;
-      mrr_countdown <= 0;
-      mrr_rank_q    <= '0;
     end else begin
       wait_count <= (ref_if.req_valid && !ref_if.req_ack) ? wait_count + 1 : 0;
       late_valid <= ref_if.req_ack;
       late_cmd   <= make_cmd(ref_if.req_cmd, ref_if.req_rank, ref_if.req_bank);
-      if (ref_if.req_ack && (ref_if.req_cmd == CMD_MRR)) begin
-        mrr_countdown <= 6;
-        mrr_rank_q    <= ref_if.req_rank;
-      end else if (mrr_countdown > 0) begin
-        mrr_countdown <= mrr_countdown - 1;
-      end
     end
   end
+
+  // unforced acknowledges in a gated run, each one spends a gap
+  cmd_e                  gap_cmd;
+  int                    gap_rank;
+  int                    gap_count;
+  int                    poll_early_count;
 
   // command and event counts, cleared by the tests
   always @(posedge clk) begin
     if (rst_n) begin
+      if (ref_if.req_ack && !ref_if.req_forced && gate_unforced) begin
+        gap_credit--;
+        gap_count++;
+        gap_cmd  = ref_if.req_cmd;
+        gap_rank = int'(ref_if.req_rank);
+      end
       if (ref_if.cmd_valid) begin
         count_cmd(ref_if.cmd);
       end
@@ -140,10 +154,36 @@ module tb_refresh;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      mrr_due.delete();
+      mrr_rank_queue.delete();
+    end else begin
+      if (mrr_now) begin
+        void'(mrr_due.pop_front());
+        void'(mrr_rank_queue.pop_front());
+      end
+      if (ref_if.req_ack && (ref_if.req_cmd == CMD_MRR)) begin
+        mrr_due.push_back(cycle + 6);
+        mrr_rank_queue.push_back(int'(ref_if.req_rank));
+      end
+      cycle++;
+    end
+  end
+
+  logic [RANK_W-1:0] mrr_rank_now;
+  logic              mrr_now;
+
   always_comb begin
-    mrr_if.valid = (mrr_countdown == 1);
+    mrr_now      = (mrr_due.size() > 0) && (mrr_due[0] == cycle);
+    mrr_rank_now = (mrr_due.size() > 0) ? RANK_W'(mrr_rank_queue[0]) : '0;
+  end
+
+  always_comb begin
+    mrr_if.valid = mrr_now;
     mrr_if.dst   = MRR_TO_REFRESH;
-    mrr_if.rank  = mrr_rank_q;
+    mrr_if.rank  = mrr_rank_now;
     mrr_if.data  = {5'b0, mr4_code_high, 5'b0, mr4_code_low};
   end
 
@@ -171,6 +211,79 @@ module tb_refresh;
         && banks_hp_q[ref_if.req_rank][ref_if.req_bank]) begin
       $error("unforced REFpb to bank %0d with a high-priority read", ref_if.req_bank);
       errors++;
+    end
+  end
+
+  // switch readiness as the specification defines it, from the rate of each rank's last
+  // MR4 result and its debt one cycle earlier
+  logic                  check_switch;
+  int                    switch_mismatch;
+  int                    quiet_cycles;
+  int                    rank_scale     [NUM_RANKS];
+  logic                  switch_ok_seen;
+  bit                    ready_q;
+
+  function automatic int table_scale(int code);
+    logic [31:0] table_word;
+    table_word = cfg_if.cfg.mr4_table;
+    return int'(table_word[code*4+:2]);
+  endfunction
+
+  function automatic int switch_threshold(int rank);
+    int interval;
+    int window;
+    int expiries;
+    int limit;
+    int threshold;
+    interval = cfg_if.cfg.ref_per_bank ? int'(cfg_if.tim.refi_pb) : int'(cfg_if.tim.refi);
+    case (rank_scale[rank])
+      0: interval = interval / 4;
+      1: interval = interval / 2;
+      3: interval = interval * 2;
+      default: ;
+    endcase
+    window = ((cfg_if.tim.rfc_ab > cfg_if.tim.xsr) ? int'(cfg_if.tim.rfc_ab) : int'(cfg_if.tim.xsr)) + 128;
+    expiries = 9;
+    for (int k = 8; k >= 1; k--) begin
+      if (k * interval >= window) expiries = k;
+    end
+    limit = (cfg_if.cfg.postpone_max > 8) ? 8 : int'(cfg_if.cfg.postpone_max);
+    threshold = limit - 1 - expiries;
+    if (threshold < -int'(cfg_if.cfg.pullin_max)) threshold = -int'(cfg_if.cfg.pullin_max);
+    return threshold;
+  endfunction
+
+  function automatic bit switch_ready_now();
+    bit ready;
+    ready = 1'b1;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (((r == 0) || cfg_if.cfg.two_ranks) && !status_if.sr[r]
+          && (debt_exact(r) > switch_threshold(r))) begin
+        ready = 1'b0;
+      end
+    end
+    return ready;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RANKS; r++) rank_scale[r] = 2;
+      quiet_cycles = 0;
+      ready_q = 1'b0;
+    end else begin
+      if (mrr_if.valid) begin
+        rank_scale[mrr_if.rank] = table_scale(int'(mr4_code_low));
+        quiet_cycles = 0;
+      end else begin
+        quiet_cycles++;
+      end
+      if (check_switch && (quiet_cycles > 10) && (status_if.switch_ok !== ready_q)) begin
+        switch_mismatch++;
+        if (switch_mismatch < 5) begin
+          $error("switch_ok %b, expected %b", status_if.switch_ok, ready_q);
+        end
+      end
+      ready_q = switch_ready_now();
     end
   end
 
@@ -223,6 +336,9 @@ module tb_refresh;
   task automatic reset_dut();
     rst_n                   = 1'b0;
     hold_ack                = 1'b0;
+    gate_unforced           = 1'b0;
+    gap_credit              = 0;
+    status_if.switch_wait   = 1'b0;
     script_valid            = 1'b0;
     script_cmd              = '0;
     busy                    = '0;
@@ -539,9 +655,143 @@ module tb_refresh;
     ack_delay      = 0;
   endtask
 
+  // a switch waits for every rank to be below its threshold, and the wait pays debt
+  task automatic test_switch_wait(bit per_bank);
+    int interval;
+    int threshold;
+    int waited;
+    int bound;
+    int needed;
+    int refab_before;
+    int refpb_total;
+    bit dropped;
+    $display("-- switch wait, %s", per_bank ? "per-bank" : "all-bank");
+    reset_dut();
+    interval                = per_bank ? 32 : REFI;
+    cfg_if.cfg.two_ranks    = 1'b1;
+    cfg_if.cfg.ref_per_bank = per_bank;
+    cfg_if.tim.refi_pb      = 16'(interval);
+    cfg_if.tim.rfc_ab       = 10'd20;
+    cfg_if.tim.xsr          = 10'd24;
+    busy                    = 2'b11;
+    gate_unforced           = 1'b1;
+    switch_mismatch         = 0;
+    check_switch            = 1'b1;
+    start_traffic();
+
+    // the window of 152 cycles holds three intervals of 64 (all-bank) or five of 32
+    threshold = switch_threshold(0);
+    check(threshold == (per_bank ? 2 : 4), $sformatf("threshold %0d from the window", threshold));
+    cycles(interval * 2 - 4);
+    check(status_if.switch_ok, "ready while the debt is low");
+    cycles(interval * 11);
+    check(debt_exact(0) >= 7 && debt_exact(1) >= 7, "debt held near the limit under load");
+    check(!status_if.switch_ok, "not ready near the limit");
+    cycles(interval * 4);
+    check(!status_if.switch_ok, "the forced refresh at the limit does not make it ready");
+
+    // the wait pays down with forced refreshes and stays ready
+    needed = 0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      needed += per_bank ? 1 : debt_exact(r) - threshold + 1;
+    end
+    // L is 32 with these timing values, and the stand-in scheduler takes forced
+    // requests at once
+    bound = needed * 32 + 8;
+    refab_before = refab_count[0] + refab_count[1];
+    status_if.switch_wait = 1'b1;
+    waited = 0;
+    while (!status_if.switch_ok && waited < 2000) begin
+      cycles(1);
+      waited++;
+    end
+    $display("switch_ok after %0d cycles of wait, bound %0d", waited, bound);
+    check(waited <= bound, $sformatf("ready within %0d cycles", bound));
+    if (per_bank) begin
+      check(refab_count[0] + refab_count[1] - refab_before == 2, "one REFab per rank pays the debt");
+    end
+    dropped = 1'b0;
+    for (int k = 0; k < interval * 12; k++) begin
+      cycles(1);
+      if (!status_if.switch_ok) dropped = 1'b1;
+    end
+    check(!dropped, "stays ready while the wait lasts");
+    check(debt_exact(0) <= threshold && debt_exact(1) <= threshold, "debt kept at the threshold");
+
+    // after the wait the debt climbs again
+    status_if.switch_wait = 1'b0;
+    cycles(interval * 10);
+    check(!status_if.switch_ok, "not ready once the debt is back near the limit");
+
+    // a hotter rate lowers the threshold, polled under load
+    refpb_total = 0;
+    cfg_if.cfg.mr4_interval = 16'd4;
+    mr4_code_low = 3'd4;
+    cycles(64 * 3);
+    check(switch_threshold(0) == (per_bank ? -2 : 2), "half rate lowers the threshold");
+    status_if.switch_wait = 1'b1;
+    waited = 0;
+    while (!status_if.switch_ok && waited < 2000) begin
+      cycles(1);
+      waited++;
+    end
+    $display("switch_ok after %0d cycles of wait at half rate", waited);
+    check(waited < 2000, "ready at half rate");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refpb_total += refpb_count[0][b] + refpb_count[1][b];
+    end
+    if (per_bank) begin
+      check(refpb_total > 0, "REFpb pulls in below zero");
+    end
+    status_if.switch_wait = 1'b0;
+    check_switch = 1'b0;
+    check(switch_mismatch == 0, "switch_ok matches the threshold rule in every cycle");
+    check(overdue_count == 0, "no overdue");
+  endtask
+
+  // an unforced poll waits behind an owed refresh of its own rank and of the other rank
+  task automatic test_poll_yield(bit per_bank);
+    int early;
+    $display("-- poll yields, %s", per_bank ? "per-bank" : "all-bank");
+    reset_dut();
+    cfg_if.cfg.two_ranks    = 1'b1;
+    cfg_if.cfg.ref_per_bank = per_bank;
+    cfg_if.tim.refi_pb      = 16'd32;
+    cfg_if.cfg.mr4_interval = 16'd8;
+    cfg_if.cfg.pullin_max   = 4'd0;
+    // in per-bank mode every bank is free, so both ranks can refresh unforced at any time;
+    // in all-bank mode only the idle rank 1 can
+    busy                    = per_bank ? 2'b11 : 2'b01;
+    gate_unforced           = 1'b1;
+    gap_count               = 0;
+    early                   = 0;
+    start_traffic();
+    for (int k = 0; k < 40; k++) begin
+      int waited;
+      cycles($urandom_range(20, 60));
+      gap_credit = 1;
+      waited = 0;
+      while ((gap_credit > 0) && (waited < 100)) begin
+        cycles(1);
+        waited++;
+      end
+      gap_credit = 0;
+      if ((waited < 100) && (gap_cmd == CMD_MRR)) begin
+        for (int r = per_bank ? 0 : 1; r < NUM_RANKS; r++) begin
+          if (debt_exact(r) > 1) early++;
+        end
+      end
+    end
+    check(gap_count > 20, $sformatf("%0d of 40 gaps used", gap_count));
+    check(mrr_count[0] + mrr_count[1] > 0, "polls still issue");
+    check(early == 0, "no unforced poll while a rank owes a refresh that could go");
+    check(overdue_count == 0, "no overdue");
+  endtask
+
   initial begin
     string test;
     errors = 0;
+    check_switch = 1'b0;
     ack_delay = 0;
     broadcast_late = 1'b0;
     if (!$value$plusargs("TEST=%s", test)) begin
@@ -558,6 +808,10 @@ module tb_refresh;
       "refresh_self_refresh": test_self_refresh();
       "refresh_two_ranks": test_two_ranks();
       "refresh_random": test_random();
+      "refresh_switch_wait": test_switch_wait(1'b0);
+      "refresh_switch_wait_pb": test_switch_wait(1'b1);
+      "refresh_poll_yield": test_poll_yield(1'b0);
+      "refresh_poll_yield_pb": test_poll_yield(1'b1);
       "refresh_all": begin
         test_idle_all_bank();
         test_postpone();
@@ -569,6 +823,10 @@ module tb_refresh;
         test_self_refresh();
         test_two_ranks();
         test_random();
+        test_switch_wait(1'b0);
+        test_switch_wait(1'b1);
+        test_poll_yield(1'b0);
+        test_poll_yield(1'b1);
       end
       default: begin
         $error("unknown test %s", test);
