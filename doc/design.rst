@@ -166,10 +166,32 @@ bank of an unforced REFpb is the lowest bank not yet refreshed that has no queue
 high-priority request, and a forced REFpb falls back to a bank without a high-priority request and then to any
 bank of the round.
 
+Each rank offers one candidate in a fixed order: self-refresh or power-down exit, the forced poll after a
+self-refresh exit, a forced refresh, a late poll, an owed refresh that can go now, a due poll, self-refresh
+entry, power-down entry and refresh taken as credit. The arbiter takes forced candidates first, then owed
+refreshes, then the rest in round robin, so an unforced poll never stands in front of an owed refresh of any
+rank. Power-down entry keeps its place ahead of refresh that is not forced.
+
 The device may report a hotter MR4 code at any poll, and the scheduler cannot know it before the data is back.
-The refresh unit therefore asks for derating from the poll request until the result has been taken. In byte
-mode both dies' codes are looked up in the MR4 table in parallel and the entry with the shorter interval is
-taken.
+The refresh unit therefore asks for derating from the first poll request until the results of the rank's
+polls in flight, which it counts, have been taken. It keeps asking when an unforced request gives way to a
+refresh, so derating turns on once per poll. In byte mode both dies' codes are looked up in the MR4 table in
+parallel and the entry with the shorter interval is taken.
+
+The timing checker keeps the derate adders and, at the edge at which derating turns on, adds them to the
+running rcd, ras, ACT-to-ACT, rrd and rank timers, and restarts expired ones from the adder. The timers were
+loaded from the non-derated limits, and the adder has to cover the pairs whose first command issued before
+the turn-on. The poll's MRR reaches the PHY two cycles after the turn-on at the earliest, and
+the eligibility of any later command is computed from the extended timers.
+
+Each rank keeps a switch threshold for the dispatch rule of the interface specification. Multiples of the
+scaled refresh interval (the odd ones and six from registered adds, the rest by shifting) are compared with
+the switch window and the lowest multiple that covers it gives the expiry count, over three registered
+stages. The channel's ``switch_ok`` is registered from the ranks' debt compares and stays low for seven cycles
+after an MR4 result, while the stages settle. While ``switch_wait`` is high a rank above its target (one below
+the threshold) raises a forced refresh, and in per-bank mode uses REFab while its debt is above zero,
+because one REFab pays up to eight units within one ``rfc_ab`` instead of eight REFpb at ``pbr2pbr``
+spacing.
 
 Sequencer and set points
 ------------------------

@@ -718,8 +718,9 @@ Derating
 
 While derating is on, the channel's timing checker adds ``d_rcd``, ``d_ras``, ``d_rp``, ``d_rc`` and ``d_rrd``
 to ``rcd``, ``ras``, ``rp_pb`` and ``rp_ab``, ``rc`` and ``rrd``. It is on while the last MR4 result of any rank
-of the channel has DERATE in its table entry, and from the first request of an MR4 poll until that poll's
-result has been taken, because the device may report a hotter code at any poll.
+of the channel has DERATE in its table entry, and from the first request of an MR4 poll until the results of
+all polls of the rank that have issued have been taken, because the device may report a hotter code at any
+poll. A poll interval shorter than the MRR latency can put two polls of one rank in flight.
 
 Derating holds for every command pair, also when the first command of the pair issued before derating turned
 on. At the edge at which derating turns on, each running timer of these rules is extended by its adder, and
