@@ -109,6 +109,9 @@ module lpddr4_dev
   int                        rate_now    [RANKS];
   int                        rate_seen   [RANKS];
   real                       t_rate_seen [RANKS];
+  int                        rate_acct   [RANKS];
+  int                        rate_next   [RANKS];
+  real                       t_rate_next [RANKS];
   real                       t_update;
 
   // mode registers
@@ -302,6 +305,9 @@ module lpddr4_dev
       rate_now[r] = 3;
       rate_seen[r] = 3;
       t_rate_seen[r] = now;
+      rate_acct[r] = 3;
+      rate_next[r] = -1;
+      t_rate_next[r] = now;
       fsp_switches[r] = 0;
       for (int a = 0; a < MR_COUNT; a++) begin
         mr_common[r][a] = '0;
@@ -331,11 +337,17 @@ module lpddr4_dev
         rate_seen[r]   = die_rate(r);
         t_rate_seen[r] = now;
       end
-      if (rate_now[r] != rate_seen[r] && now - t_rate_seen[r] >= MR4_GRACE_NS)
+      if (rate_now[r] != rate_seen[r] && now - t_rate_seen[r] >= MR4_GRACE_NS) begin
         rate_now[r] = rate_seen[r];
+        rate_next[r] = rate_now[r];
+        t_rate_next[r] = now;
+      end
+      if (rate_next[r] >= 0 && now >= t_rate_next[r]) begin
+        rate_change(r);
+      end
       if (!account_on[r] || in_sr[r]) continue;
-      refi_ns  = ns(int'(tim.refi)) * rate_scale(rate_now[r]);
-      interval = ref_per_bank ? ns(int'(tim.refi_pb)) * rate_scale(rate_now[r]) : refi_ns;
+      refi_ns  = ns(int'(tim.refi)) * rate_scale(rate_acct[r]);
+      interval = ref_per_bank ? ns(int'(tim.refi_pb)) * rate_scale(rate_acct[r]) : refi_ns;
       if (interval > 0.0) debt[r] += dt / interval;
       if (debt[r] >= 9.0 && !debt_flag[r]) begin
         debt_flag[r] = 1'b1;
@@ -351,6 +363,21 @@ module lpddr4_dev
         end
       end
     end
+  endfunction
+
+  // A controller takes a new rate when the MR4 data returns and cuts its running interval count to the new
+  // interval, so the progress toward the next unit is cut the same way here.
+  function automatic void rate_change(int rank);
+    real progress;
+    real remaining;
+    if (rate_scale(rate_next[rank]) < rate_scale(rate_acct[rank])) begin
+      progress = debt[rank] - $floor(debt[rank]);
+      remaining = (1.0 - progress) * rate_scale(rate_acct[rank]) / rate_scale(rate_next[rank]);
+      if (remaining > 1.0) debt[rank] = $floor(debt[rank]);
+      else debt[rank] = $floor(debt[rank]) + 1.0 - remaining;
+    end
+    rate_acct[rank] = rate_next[rank];
+    rate_next[rank] = -1;
   endfunction
 
   function automatic void pay(int rank, real amount);
@@ -535,6 +562,8 @@ module lpddr4_dev
       die0 = mr4[r][0];
       die1 = mr4[r][1];
       rate_now[r] = rate_seen[r];
+      rate_next[r] = rate_seen[r];
+      t_rate_next[r] = now + ns(int'(tim.rddata_en) + int'(tim.rdlat) + 4);
     end else begin
       die0 = mr_value(r, int'(mr_common[r][MR_FSP][6]), int'(ma));
       die1 = die0;

@@ -147,6 +147,36 @@ task automatic test_seq_illegal_cas();
     wait_seq_idle(2000);
     irq_expect(IRQ_SEQ_FAULT, 0);
   end
+
+  // the MRR script as a switch to set point 1: the fault releases the buses, and the switch is answered with abort
+  // and fault at the origin
+  begin
+    longint rsp_cycle;
+    longint duration;
+    bit abort;
+    reg_write(REG_SEQ_ENTRY01, {6'd0, 10'h230, 6'd0, 10'(entry_fc[0])});
+    fc_request(1);
+    fc_wait(abort, rsp_cycle, 2000);
+    if (rsp_cycle >= 0 && (!abort || !fc_last_fault)) begin
+      tb_error($sformatf("switch with an illegal MRR answered with abort %0d fault %0d", abort, fc_last_fault));
+    end
+    reg_read(REG_STATUS, status);
+    if (!status[3] || status[4] || status[1:0] != 2'd0) begin
+      tb_error($sformatf("STATUS %h after a switch script faulted before its swap mark", status));
+    end
+    irq_expect(IRQ_SEQ_FAULT, 1);
+    irq_expect(IRQ_FC_ABORT, 1);
+    irq_expect(IRQ_FC_DONE, 0);
+    check_active_sp(0);
+    reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(entry_fc[1]), 6'd0, 10'(entry_fc[0])});
+    switch_to(1, duration, abort);
+    if (abort) tb_error("switch after the faulted switch aborted");
+    check_active_sp(1);
+    switch_to(0, duration, abort);
+    check_active_sp(0);
+    for (int p = 0; p < NUM_PORTS; p++) send(make(p, 0, 34'h0020_0000 + AXI_ADDR_W'(p * 512), 1));
+    wait_done(3000);
+  end
 endtask
 
 // bring-up after a reset in mid-switch, where the initialization script must first bring the phy to set point 0

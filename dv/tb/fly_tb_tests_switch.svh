@@ -1055,8 +1055,20 @@ task automatic test_blackout_full_queues();
   blackout_setup(2082, 260);
   prefill(34'h0020_0000, 16384);
 
-  // short bursts over many rows drain slowly, so the queues fill
-  background(34'h0100_0000, 4 << 20, 160, '1, 1);
+  // one-chunk reads and writes to many rows of bank 0 drain at one row cycle each, so the queues fill
+  bg_run = 1;
+  fork
+    begin
+      while (bg_run) begin
+        fly_tb_txn t;
+        t = make($urandom_range(NUM_PORTS - 1), $urandom_range(1),
+                 34'h0100_0000 + AXI_ADDR_W'($urandom_range(255)) * 34'h8000 + AXI_ADDR_W'($urandom_range(127) * 32),
+                 1, 4, BURST_INCR, $urandom_range(11), 0);
+        send(t);
+        while (bg_run && sent - completed() >= 200) @(posedge clk);
+      end
+    end
+  join_none
   limit = cycle + 8000;
   do begin
     repeat (4) @(posedge clk);
@@ -1204,17 +1216,23 @@ task automatic test_fault_after_swap_rsp(input bit via_reg);
   if (via_reg) reg_write(REG_SEQ_CTRL, {28'd0, 2'd1, 2'b10});
   else fc_request(1);
 
-  // the faulting switch is answered with the fault response
+  // the faulting switch is answered with the fault response, and the status names the word and the swap mark
   fc_wait(abort, rsp_cycle, 2000);
   if (rsp_cycle < 0) begin
     tb_error("no response to a switch that faulted after its swap mark");
-  end else if (!fc_last_fault) begin
-    tb_error($sformatf("switch that faulted after its swap mark answered without fc_rsp_fault (abort %0d)", abort));
+  end else if (!fc_last_fault || !abort) begin
+    tb_error($sformatf("switch that faulted after its swap mark answered with abort %0d fault %0d", abort,
+                       fc_last_fault));
   end
   reg_read(REG_STATUS, status);
   if (!status[3]) tb_error("sequencer not halted after the illegal word");
   if (!status[4]) tb_error("sequencer gave up the buses after a fault behind a swap mark");
+  if (status[25:16] != 10'h203) tb_error($sformatf("SEQ_PC %h after the fault, expected the faulting word 203",
+                                                   status[25:16]));
+  if (status[1:0] != 2'd1) tb_error($sformatf("ACTIVE_SP %0d after the fault, expected 1 from the swap mark",
+                                              status[1:0]));
   irq_expect(IRQ_SEQ_FAULT, 1);
+  irq_expect(IRQ_FC_ABORT, 1);
   irq_expect(IRQ_FC_DONE, 0);
   irq_consistent();
 
@@ -1248,6 +1266,7 @@ task automatic test_fault_after_swap_rsp(input bit via_reg);
   end
   check_active_sp(2);
   irq_expect(IRQ_FC_DONE, 1);
+  irq_expect(IRQ_FC_ABORT, 0);
   irq_expect(IRQ_SEQ_FAULT, 0);
   irq_consistent();
   reg_read(REG_STATUS, status);
