@@ -20,6 +20,7 @@ module fly_datapath
   localparam int TIME_W = 9;
 
   logic      [TIME_W-1:0]                 now_q;
+  logic      [       7:0]                 soon_q;
 
   logic      [NUM_CH-1:0]                 issue_write;
   logic      [NUM_CH-1:0]                 issue_read;
@@ -46,12 +47,16 @@ module fly_datapath
   mrr_dst_e  [NUM_CH-1:0]                 ret_mrr_dst;
   logic      [NUM_CH-1:0]                 ret_write;
 
-  // free-running cycle count for the latency wheels and forward return times
+  logic [NUM_CH-1:0][NUM_PORTS-1:0][SLOTS-1:0][1:0] ret_spot;
+
+  // free-running cycle count for the latency wheels and forward return times, and the next count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      now_q <= '0;
+      now_q  <= '0;
+      soon_q <= 8'd1;
     end else begin
-      now_q <= now_q + 1'b1;
+      now_q  <= now_q + 1'b1;
+      soon_q <= soon_q + 1'b1;
     end
   end
 
@@ -67,6 +72,7 @@ module fly_datapath
       .clk          (clk),
       .rst_n        (rst_n),
       .now          (now_q[7:0]),
+      .soon         (soon_q),
       .wrlat        (cfg.tim.wrlat),
       .rddata_en    (cfg.tim.rddata_en),
       .issue_write  (issue_write[c]),
@@ -134,7 +140,8 @@ module fly_datapath
       .ret_half_q      (ret_half[c]),
       .ret_data_q      (ret_data[c]),
       .ret_rank_q      (ret_rank[c]),
-      .ret_mrr_dst_q   (ret_mrr_dst[c])
+      .ret_mrr_dst_q   (ret_mrr_dst[c]),
+      .ret_spot_q      (ret_spot[c])
     );
 
     assign ret_write[c] = ret_valid[c] && ret_kind[c] != TAG_MRR;
@@ -150,6 +157,12 @@ module fly_datapath
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_CH-1:0][SLOTS-1:0][1:0] spot;
+
+    for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+      assign spot[c] = ret_spot[c][p];
+    end
+
     fly_datapath_rob #(
       .PORT(p)
     ) u_rob (
@@ -160,6 +173,7 @@ module fly_datapath
       .ret_slot (ret_slot),
       .ret_half (ret_half),
       .ret_data (ret_data),
+      .ret_spot (spot),
       .rret     (rret[p])
     );
   end

@@ -7,6 +7,7 @@ module fly_datapath_align
   input logic             clk,
   input logic             rst_n,
   input logic [POS_W-1:0] now,
+  input logic [POS_W-1:0] soon,
   input logic [      7:0] wrlat,
   input logic [      7:0] rddata_en,
 
@@ -29,6 +30,9 @@ module fly_datapath_align
   logic                 wr_bypass;
   logic                 rd_bypass;
   logic [WRQ_IDX_W-1:0] wheel_widx;
+  logic                 wr_soon;
+  logic                 wr_due_q;
+  logic [WRQ_IDX_W-1:0] wr_due_idx_q;
 
   logic                 wr_start;
   logic [WRQ_IDX_W-1:0] wr_start_idx;
@@ -71,12 +75,28 @@ module fly_datapath_align
     .waddr(wr_pos),
     .wlane(1'b1),
     .wdata(issue_widx),
-    .raddr(now),
+    .raddr(soon),
     .rdata(wheel_widx)
   );
 
-  assign wr_start = wr_bypass ? issue_write : wr_pend_q[now];
-  assign wr_start_idx = wr_bypass ? issue_widx : wheel_widx;
+  // the slot of the next cycle is read a cycle early, so the write buffer read starts from flops, and a
+  // write latency of two lands in that slot in this cycle and passes by the wheel
+  assign wr_soon = issue_write && (wrlat == 8'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_due_q <= 1'b0;
+    end else begin
+      wr_due_q <= wr_soon || wr_pend_q[soon];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_due_idx_q <= wr_soon ? issue_widx : wheel_widx;
+  end
+
+  assign wr_start = wr_bypass ? issue_write : wr_due_q;
+  assign wr_start_idx = wr_bypass ? issue_widx : wr_due_idx_q;
   assign rd_start = rd_bypass ? issue_read : rd_pend_q[now];
 
   // second half of each burst

@@ -7,11 +7,12 @@ module fly_datapath_rob
   input logic rst_n,
 
   // read return of every channel
-  input logic [NUM_CH-1:0]                 ret_write,
-  input logic [NUM_CH-1:0][    PORT_W-1:0] ret_port,
-  input logic [NUM_CH-1:0][    SLOT_W-1:0] ret_slot,
-  input logic [NUM_CH-1:0]                 ret_half,
-  input logic [NUM_CH-1:0][AXI_DATA_W-1:0] ret_data,
+  input logic [NUM_CH-1:0]                      ret_write,
+  input logic [NUM_CH-1:0][    PORT_W-1:0]      ret_port,
+  input logic [NUM_CH-1:0][    SLOT_W-1:0]      ret_slot,
+  input logic [NUM_CH-1:0]                      ret_half,
+  input logic [NUM_CH-1:0][AXI_DATA_W-1:0]      ret_data,
+  input logic [NUM_CH-1:0][     SLOTS-1:0][1:0] ret_spot,
 
   fly_rret_if.datapath rret
 );
@@ -47,7 +48,7 @@ module fly_datapath_rob
                               && rret.release_slot == SLOT_W'(s);
 
       for (genvar h = 0; h < 2; h++) begin : g_half
-        assign written[c][s][h] = bank_we[c] && ret_slot[c] == SLOT_W'(s) && ret_half[c] == 1'(h);
+        assign written[c][s][h] = ret_spot[c][s][h];
 
         always_ff @(posedge clk) begin
           if (!rst_n) begin

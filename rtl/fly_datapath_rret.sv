@@ -38,7 +38,10 @@ module fly_datapath_rret
   output logic                       ret_half_q,
   output logic      [AXI_DATA_W-1:0] ret_data_q,
   output logic      [    RANK_W-1:0] ret_rank_q,
-  output mrr_dst_e                   ret_mrr_dst_q
+  output mrr_dst_e                   ret_mrr_dst_q,
+
+  // reorder slot half written by the input register, one-hot over ports, slots and halves
+  output logic [NUM_PORTS-1:0][SLOTS-1:0][1:0] ret_spot_q
 );
 
   if (TAG_DEPTH != 2 ** TAG_PTR_W) begin : g_bad_depth
@@ -162,6 +165,18 @@ module fly_datapath_rret
   always_ff @(posedge clk) begin
     if (take) begin
       ret_data_q <= take_fwd ? fwd_data : phy_rddata;
+    end
+  end
+
+  // the slot decode is registered with the data, so the front end sees an arriving half from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_spot_q <= '0;
+    end else begin
+      ret_spot_q <= '0;
+      if (take && head.kind != TAG_MRR) begin
+        ret_spot_q[head.port][head.slot][head_half_q] <= 1'b1;
+      end
     end
   end
 
