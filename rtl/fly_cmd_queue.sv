@@ -70,15 +70,15 @@ module fly_cmd_queue
     end
   end
 
-  // no transfer is taken while in reset
+  // requests leave the reset out, which keeps the late reset input off the arbitration
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign rd_cand[p] = chunk[p].rd_chunk;
     assign beat[p]    = chunk[p].wr_beat;
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      assign rd_req[p][l] = rst_n && chunk[p].rd_valid[l] && (chunk[p].rd_chunk[l].ch == CH_W'(CH));
+      assign rd_req[p][l] = chunk[p].rd_valid[l] && (chunk[p].rd_chunk[l].ch == CH_W'(CH));
     end
     assign wr_ask[p] = chunk[p].wr_valid && (chunk[p].wr_beat.ch == CH_W'(CH));
-    assign wr_req[p] = rst_n && wr_ask[p] && (!chunk[p].wr_beat.first || !(&wr_busy));
+    assign wr_req[p] = wr_ask[p] && (!chunk[p].wr_beat.first || !(&wr_busy));
   end
 
   // read insert arbitration
@@ -128,7 +128,8 @@ module fly_cmd_queue
     assign rd_gnt[p][LANE_BE] = rd_gnt_be[p] && !rd_pick_hp;
   end
 
-  assign grant.rd_grant = rd_gnt;
+  // a grant in reset changes only state that the reset clears, and the front ends see none
+  assign grant.rd_grant = rd_gnt & {(NUM_PORTS * NUM_LANES){rst_n}};
 
   // granted chunk
   logic [PORT_W-1:0] ins_port;
@@ -193,7 +194,7 @@ module fly_cmd_queue
     .grant(wr_gnt)
   );
 
-  assign grant.wr_grant = wr_gnt;
+  assign grant.wr_grant = wr_gnt & {NUM_PORTS{rst_n}};
   assign wr_go          = |wr_req;
   assign wr_enter       = wr_go && wr_sel_last;
 
@@ -329,6 +330,8 @@ module fly_cmd_queue
     .ins_hp      (rd_pick_hp),
     .ins_dep     (ins_dep),
     .ins_fwd     (ins_fwd),
+    .rd_issue    (qs.rd_issue),
+    .rd_issue_idx(qs.rd_issue_idx),
     .rd_issue_hot(rd_issue_hot),
     .wr_issue_hot(wr_issue_hot),
     .promote     (wr_hp_waiters),
@@ -359,6 +362,7 @@ module fly_cmd_queue
     .enter_dep_rd   (enter_dep_rd),
     .enter_dep_wr   (enter_match_wr & wr_latest),
     .enter_supersede(enter_match_wr),
+    .wr_issue       (qs.wr_issue),
     .rd_issue_hot   (rd_issue_hot),
     .wr_issue_hot   (wr_issue_hot),
     .pending        (wbuf.pending),

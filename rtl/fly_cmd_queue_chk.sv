@@ -262,7 +262,7 @@ bind fly_cmd_queue fly_cmd_queue_chk #(
   .rd_used     (rd_used),
   .rd_be_used  (rd_be_used),
   .rd_drop     (u_rd.drop_q),
-  .rd_drop_be  (u_rd.drop_be_q),
+  .rd_drop_be  (u_rd.drop_be),
   .ins_fwd     (ins_fwd),
   .wr_busy     (wr_busy),
   .wr_live     (wr_live),

@@ -19,6 +19,8 @@ module fly_cmd_queue_rd
   input logic       [WRQ_DEPTH-1:0] ins_fwd,
 
   // issue events of this cycle
+  input logic                 rd_issue,
+  input logic [RDQ_IDX_W-1:0] rd_issue_idx,
   input logic [RDQ_DEPTH-1:0] rd_issue_hot,
   input logic [WRQ_DEPTH-1:0] wr_issue_hot,
 
@@ -50,9 +52,8 @@ module fly_cmd_queue_rd
   logic       [  RDQ_IDX_W:0]                used_q;
   logic       [  RDQ_IDX_W:0]                be_q;
   logic                                      drop_q;
-  logic                                      drop_be_q;
-  logic       [WRQ_DEPTH-1:0]                fwd_hold_q;
-  logic       [WRQ_DEPTH-1:0]                fwd_issued;
+  logic       [RDQ_IDX_W-1:0]                drop_idx_q;
+  logic                                      drop_be;
 
   logic       [RDQ_DEPTH-1:0]                ins_hot;
   logic       [RDQ_DEPTH-1:0]                issued;
@@ -64,7 +65,8 @@ module fly_cmd_queue_rd
     end
   end
 
-  assign issued = rd_issue_hot & valid_q;
+  // the scheduler issues only valid entries, which the checker holds it to
+  assign issued = rd_issue_hot;
 
   // entries
   for (genvar i = 0; i < RDQ_DEPTH; i++) begin : g_entry
@@ -94,8 +96,10 @@ module fly_cmd_queue_rd
         promoted_q[i] <= 1'b0;
         old_q[i]      <= 1'b0;
         dep_q[i]      <= '0;
-        fwd_q[i]      <= '0;
       end else begin
+        if (!valid_q[i]) begin
+          fwd_q[i] <= '0;
+        end
         promoted_q[i] <= valid_q[i] & promote[i];
         old_q[i]      <= valid_q[i] & (old_q[i] | (age >= age_cap));
         dep_q[i]      <= dep_q[i] & ~wr_issue_hot;
@@ -117,40 +121,40 @@ module fly_cmd_queue_rd
   end
 
   // Issues leave the counts a cycle late, which keeps the scheduler's late issue off the
-  // adders. The counts err on the full side for that cycle.
+  // adders. The counts err on the full side for that cycle. The issued entry keeps its class
+  // for that cycle, as it cannot be taken again before the next edge.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used_q    <= '0;
-      be_q      <= '0;
-      drop_q    <= 1'b0;
-      drop_be_q <= 1'b0;
+      drop_q <= 1'b0;
     end else begin
-      used_q    <= used_q + (RDQ_IDX_W + 1)'(ins_valid) - (RDQ_IDX_W + 1)'(drop_q);
-      be_q      <= be_q + (RDQ_IDX_W + 1)'(ins_valid && !ins_hp) - (RDQ_IDX_W + 1)'(drop_be_q);
-      drop_q    <= |issued;
-      drop_be_q <= |(issued & ~class_hp_q);
+      drop_q <= rd_issue;
     end
   end
 
-  // forward users and high-priority waiters per write entry
+  always_ff @(posedge clk) begin
+    drop_idx_q <= rd_issue_idx;
+  end
+
+  assign drop_be = drop_q && !class_hp_q[drop_idx_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      be_q   <= '0;
+    end else begin
+      used_q <= used_q + (RDQ_IDX_W + 1)'(ins_valid) - (RDQ_IDX_W + 1)'(drop_q);
+      be_q   <= be_q + (RDQ_IDX_W + 1)'(ins_valid && !ins_hp) - (RDQ_IDX_W + 1)'(drop_be);
+    end
+  end
+
+  // The write buffer marks a forward source pending a cycle after the issue, so an issued
+  // entry keeps its forward bits for that cycle and they count as users until the next edge.
   always_comb begin
-    fwd_users  = fwd_hold_q;
-    fwd_issued = '0;
+    fwd_users  = '0;
     hp_waiters = '0;
     for (int i = 0; i < RDQ_DEPTH; i++) begin
       fwd_users  = fwd_users | fwd_q[i];
-      fwd_issued = fwd_issued | (fwd_q[i] & {WRQ_DEPTH{issued[i]}});
       hp_waiters = hp_waiters | (dep_q[i] & {WRQ_DEPTH{class_hp_q[i] | promoted_q[i]}});
-    end
-  end
-
-  // The write buffer marks a forward source pending a cycle after the issue, so the source
-  // stays held for that cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fwd_hold_q <= '0;
-    end else begin
-      fwd_hold_q <= fwd_issued;
     end
   end
 

@@ -22,6 +22,7 @@ module fly_cmd_queue_wr
   input logic       [WRQ_DEPTH-1:0] enter_supersede,
 
   // issue events of this cycle
+  input logic                 wr_issue,
   input logic [RDQ_DEPTH-1:0] rd_issue_hot,
   input logic [WRQ_DEPTH-1:0] wr_issue_hot,
 
@@ -78,7 +79,8 @@ module fly_cmd_queue_wr
 
   assign live        = entered_q & ~issued_q;
   assign latest      = live & ~superseded_q;
-  assign issued_now  = wr_issue_hot & live;
+  // the scheduler issues only live entries, which the checker holds it to
+  assign issued_now  = wr_issue_hot;
 
   // The write buffer learns of an issue a cycle after it, so pending is trusted only from
   // the second cycle after the issue (settled_q).
@@ -181,7 +183,7 @@ module fly_cmd_queue_wr
       drop_q <= 1'b0;
     end else begin
       live_q <= live_q + (WRQ_IDX_W + 1)'(enter_valid) - (WRQ_IDX_W + 1)'(drop_q);
-      drop_q <= |issued_now;
+      drop_q <= wr_issue;
     end
   end
 
