@@ -233,6 +233,14 @@ bits. Each bank bit can be XORed with a selected row bit (``BANK_XOR``). Row bit
 ``DEV.ROW_BITS`` are zero, and the rank bit is zero with one rank. Software must program a map in which
 distinct chunk addresses below the capacity give distinct DRAM addresses. The reset map is such a map.
 
+Each front end keeps a registered copy of the map, ``DEV.ROW_BITS``, ``DEV.TWO_RANKS`` and ``CAPACITY``, which
+follows the registers one cycle late. A write to one of them applies to bursts whose AR or AW handshake is at
+least two cycles after the cycle in which the APB write completes. A burst is mapped chunk by chunk while it is
+split and while its W beats are taken, so ``MAP0`` to ``MAP4``, ``BANK_XOR``, ``DEV.ROW_BITS`` and
+``DEV.TWO_RANKS`` must be changed only while no AXI transaction is outstanding. ``CAPACITY`` is checked at the
+handshake and can be changed at any time. ``rst_n`` must be held low for at least two cycles, so that the copy
+holds the reset values when the reset ends.
+
 Bursts
 ~~~~~~
 

@@ -110,6 +110,9 @@ module fly_axi_fe
   logic                                                      aw_ready;
   logic                                                      w_ready;
 
+  // address map copy
+  map_cfg_t                                                  map;
+
   // write side
   logic                                                      aw_out_of_range;
   logic [    PAGE_W-1:0]                                     aw_wrap_mask;
@@ -128,13 +131,20 @@ module fly_axi_fe
     s_axi_arprot
   };
 
+  // The map and capacity are decoded into a register of their own, which takes them off the AR and AW
+  // decisions. A register write therefore reaches the ports a cycle late. The copy loads in every cycle,
+  // reset included, so a reset of two cycles leaves it holding the reset values.
+  always_ff @(posedge clk) begin
+    map <= map_decode(cfg.cfg);
+  end
+
   // burst decode
   assign ar_hp = (s_axi_arqos >= cfg.cfg.qos_thr);
 
   // the lanes map their own chunks, these two only check capacity
   /* verilator lint_off PINCONNECTEMPTY */
   fly_addr_map u_ar_map (
-    .cfg         (cfg.cfg),
+    .map         (map),
     .addr        (s_axi_araddr),
     .ch          (),
     .daddr       (),
@@ -142,7 +152,7 @@ module fly_axi_fe
   );
 
   fly_axi_fe_decode u_ar_decode (
-    .capacity_mb       (cfg.cfg.capacity_mb),
+    .capacity_less     (map.capacity_less),
     .addr              (s_axi_araddr),
     .len               (s_axi_arlen),
     .size              (s_axi_arsize),
@@ -153,7 +163,7 @@ module fly_axi_fe
   );
 
   fly_addr_map u_aw_map (
-    .cfg         (cfg.cfg),
+    .map         (map),
     .addr        (s_axi_awaddr),
     .ch          (),
     .daddr       (),
@@ -162,7 +172,7 @@ module fly_axi_fe
   /* verilator lint_on PINCONNECTEMPTY */
 
   fly_axi_fe_decode u_aw_decode (
-    .capacity_mb       (cfg.cfg.capacity_mb),
+    .capacity_less     (map.capacity_less),
     .addr              (s_axi_awaddr),
     .len               (s_axi_awlen),
     .size              (s_axi_awsize),
@@ -217,7 +227,7 @@ module fly_axi_fe
     ) u_lane (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg           (cfg.cfg),
+      .map           (map),
       .cand_valid    (cand_valid[l]),
       .cand_idx      (cand_idx[l]),
       .cand_pick     (cand_pick[l]),
@@ -313,7 +323,7 @@ module fly_axi_fe
   fly_axi_fe_wr u_wr (
     .clk         (clk),
     .rst_n       (rst_n),
-    .cfg         (cfg.cfg),
+    .map         (map),
     .aw_valid    (s_axi_awvalid),
     .aw_id       (s_axi_awid),
     .aw_addr     (s_axi_awaddr),

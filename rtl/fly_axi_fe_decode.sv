@@ -3,7 +3,7 @@ module fly_axi_fe_decode
 #(
   localparam int PAGE_W = 12
 ) (
-  input  logic [          14:0] capacity_mb,
+  input  logic [          14:0] capacity_less,
   input  logic [AXI_ADDR_W-1:0] addr,
   input  logic [ AXI_LEN_W-1:0] len,
   input  logic [           2:0] size,
@@ -25,7 +25,6 @@ module fly_axi_fe_decode
   logic              wrap_len_ok;
   logic [  PAGE_W:0] last_in_page;
   logic              crosses_mb;
-  logic [    15-1:0] next_mb;
   logic              last_out_of_range;
   logic              malformed;
 
@@ -36,12 +35,11 @@ module fly_axi_fe_decode
 
   assign wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
 
-  // a burst that leaves its 4 KB page can only cross capacity at a MiB boundary
-  assign last_in_page = {1'b0, addr[PAGE_W-1:0] & ~size_mask}
-      + ((PAGE_W + 1)'(len) << size) + {1'b0, size_mask};
+  // a burst that leaves its 4 KB page can only cross capacity at a MiB boundary, and the next MiB is out
+  // of range when this one is at or above the capacity less one
+  assign last_in_page = {1'b0, addr[PAGE_W-1:0] | size_mask} + ((PAGE_W + 1)'(len) << size);
   assign crosses_mb = (burst == BURST_INCR) && last_in_page[PAGE_W] && (&addr[MB_LSB-1:PAGE_W]);
-  assign next_mb = {1'b0, addr[AXI_ADDR_W-1:MB_LSB]} + 1'b1;
-  assign last_out_of_range = crosses_mb && (next_mb >= capacity_mb);
+  assign last_out_of_range = crosses_mb && ({1'b0, addr[AXI_ADDR_W-1:MB_LSB]} >= capacity_less);
 
   assign malformed = (size > MAX_SIZE)
       || ((burst != BURST_INCR) && (burst != BURST_WRAP))

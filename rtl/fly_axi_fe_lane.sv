@@ -5,9 +5,9 @@ module fly_axi_fe_lane
   localparam int PAGE_W = 12,
   localparam int AR_IDX_W = $clog2(AR_ENTRIES)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input cfg_t cfg,
+  input logic     clk,
+  input logic     rst_n,
+  input map_cfg_t map,
 
   // next burst of this class in the table
   input logic                                  cand_valid,
@@ -116,7 +116,7 @@ module fly_axi_fe_lane
 
   /* verilator lint_off PINCONNECTEMPTY */
   fly_addr_map u_map (
-    .cfg         (cfg),
+    .map         (map),
     .addr        ({src_page, src_low}),
     .ch          (map_ch),
     .daddr       (map_daddr),

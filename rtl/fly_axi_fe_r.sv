@@ -66,6 +66,7 @@ module fly_axi_fe_r
   logic [ AR_ENTRIES-1:0]                  burst_link;
   logic [ AR_ENTRIES-1:0][   AR_IDX_W-1:0] burst_next;
   logic [ AR_ENTRIES-1:0][     PAGE_W-1:0] ent_second;
+  logic [ AR_ENTRIES-1:0][     PAGE_W-1:0] ent_third;
 
   // per-id chunk list over reorder slots
   logic [        IDS-1:0]                  chunk_busy;
@@ -175,14 +176,14 @@ module fly_axi_fe_r
   logic [CHUNK_NUM_W-1:0]                  retire_first;
   logic [     PAGE_W-1:0]                  retire_base;
   logic [  AXI_LEN_W-1:0]                  retire_count;
-  logic [            2:0]                  retire_size;
-  logic [     PAGE_W-1:0]                  retire_wrap_mask;
   logic                                    retire_load;
   logic [     PAGE_W-1:0]                  retire_step;
+  logic [     PAGE_W-1:0]                  mid_step;
   logic                                    retire_last;
   logic                                    retire_end;
 
   logic [     PAGE_W-1:0]                  entry_second;
+  logic [     PAGE_W-1:0]                  entry_third;
   logic                                    push_load;
   logic [   AXI_ID_W-1:0]                  push_id;
   logic [   AR_IDX_W-1:0]                  push_idx;
@@ -193,6 +194,7 @@ module fly_axi_fe_r
   // indexed reads see the table padded to the index range with zeros
   logic [       SPAN-1:0][CHUNK_NUM_W-1:0] chunk_at;
   logic [       SPAN-1:0][     PAGE_W-1:0] second_at;
+  logic [       SPAN-1:0][     PAGE_W-1:0] third_at;
   logic [       SPAN-1:0][  AXI_LEN_W-1:0] len_at;
   logic [       SPAN-1:0][            2:0] size_at;
   logic [       SPAN-1:0][     PAGE_W-1:0] wrap_at;
@@ -203,6 +205,7 @@ module fly_axi_fe_r
 
   assign chunk_at  = (SPAN * CHUNK_NUM_W)'(ent_chunk);
   assign second_at = (SPAN * PAGE_W)'(ent_second);
+  assign third_at  = (SPAN * PAGE_W)'(ent_third);
   assign len_at    = (SPAN * AXI_LEN_W)'(ent_len);
   assign size_at   = (SPAN * 3)'(ent_size);
   assign wrap_at   = (SPAN * PAGE_W)'(ent_wrap_mask);
@@ -426,21 +429,21 @@ module fly_axi_fe_r
   assign retire_first = retire_reload ? chunk_at[retire_head] : past_chunk;
   assign retire_base = retire_reload ? second_at[retire_head] : past_mid;
   assign retire_count = retire_reload ? len_at[retire_head] : past_left;
-  assign retire_size = retire_reload ? size_at[retire_head] : head_size[past_id];
-  assign retire_wrap_mask = retire_reload ? wrap_at[retire_head] : head_wrap_mask[past_id];
   assign retire_load = retire_valid && (!retire_reload || link_at[past_idx]);
+  assign retire_step = retire_reload ? third_at[retire_head] : mid_step;
 
-  fly_axi_fe_beat u_retire_step (
-    .low      (retire_base),
-    .size     (retire_size),
-    .wrap_mask(retire_wrap_mask),
-    .next_low (retire_step)
+  fly_axi_fe_beat u_mid_step (
+    .low      (past_mid),
+    .size     (head_size[past_id]),
+    .wrap_mask(head_wrap_mask[past_id]),
+    .next_low (mid_step)
   );
 
   assign retire_last = (retire_count == '0);
   assign retire_end  = retire_last || (retire_base[PAGE_W-1:CHUNK_OFS_W] != retire_first);
 
-  // a burst that becomes the head of an idle id loads it a cycle later, from the table
+  // A burst that becomes the head of an idle id loads it a cycle later, from the table. The
+  // table keeps its second and third beat, which keeps the beat steps off the retire path.
   fly_axi_fe_beat u_entry_step (
     .low      (ar_low),
     .size     (ar_size),
@@ -448,9 +451,17 @@ module fly_axi_fe_r
     .next_low (entry_second)
   );
 
+  fly_axi_fe_beat u_entry_third (
+    .low      (entry_second),
+    .size     (ar_size),
+    .wrap_mask(ar_wrap_mask),
+    .next_low (entry_third)
+  );
+
   always_ff @(posedge clk) begin
     if (ar_fire) begin
       ent_second[ar_idx] <= entry_second;
+      ent_third[ar_idx]  <= entry_third;
     end
   end
 
@@ -470,13 +481,7 @@ module fly_axi_fe_r
     end
   end
 
-  fly_axi_fe_beat u_push_step (
-    .low      (second_at[push_idx]),
-    .size     (size_at[push_idx]),
-    .wrap_mask(wrap_at[push_idx]),
-    .next_low (push_third)
-  );
-
+  assign push_third = third_at[push_idx];
   assign push_last = (len_at[push_idx] == '0);
   assign push_end = push_last || (second_at[push_idx][PAGE_W-1:CHUNK_OFS_W] != chunk_at[push_idx]);
 

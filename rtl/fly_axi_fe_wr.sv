@@ -3,9 +3,9 @@ module fly_axi_fe_wr
 #(
   localparam int PAGE_W = 12
 ) (
-  input logic clk,
-  input logic rst_n,
-  input cfg_t cfg,
+  input logic     clk,
+  input logic     rst_n,
+  input map_cfg_t map,
 
   // aw, already decoded
   input  logic                  aw_valid,
@@ -67,8 +67,12 @@ module fly_axi_fe_wr
   logic                                        next_in_table;
   logic                                        next_arriving;
 
+  logic       [PAGE_NUM_W-1:0]                 next_page;
+  logic       [    PAGE_W-1:0]                 next_low;
   logic       [      CH_W-1:0]                 map_ch;
   dram_addr_t                                  map_daddr;
+  logic       [      CH_W-1:0]                 beat_ch;
+  dram_addr_t                                  beat_daddr;
   logic       [    PAGE_W-1:0]                 step_low;
   logic                                        step_last;
   logic                                        step_chunk_end;
@@ -76,16 +80,21 @@ module fly_axi_fe_wr
   assign aw_ready = !ent_valid[aw_tail];
   assign aw_fire  = aw_valid && aw_ready;
 
-  // beat address and its chunk
+  // the next beat is mapped a cycle ahead, so the w handshake and the queues see the chunk from flops
   /* verilator lint_off PINCONNECTEMPTY */
   fly_addr_map u_map (
-    .cfg         (cfg),
-    .addr        ({burst_page, burst_low}),
+    .map         (map),
+    .addr        ({next_page, next_low}),
     .ch          (map_ch),
     .daddr       (map_daddr),
     .out_of_range()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    beat_ch    <= map_ch;
+    beat_daddr <= map_daddr;
+  end
 
   fly_axi_fe_beat u_step (
     .low      (burst_low),
@@ -100,11 +109,11 @@ module fly_axi_fe_wr
 
   // error bursts drain their beats without reaching a queue
   assign wr_valid = burst_active && !burst_err && w_valid;
-  assign w_ready = burst_active && (burst_err || wr_grant[map_ch]);
+  assign w_ready = burst_active && (burst_err || wr_grant[beat_ch]);
   assign w_fire = w_valid && w_ready;
 
-  assign wr_beat.ch = map_ch;
-  assign wr_beat.addr = map_daddr;
+  assign wr_beat.ch = beat_ch;
+  assign wr_beat.addr = beat_daddr;
   assign wr_beat.half = burst_low[CHUNK_OFS_W-1];
   assign wr_beat.first = !chunk_open;
   assign wr_beat.last = step_chunk_end;
@@ -131,23 +140,37 @@ module fly_axi_fe_wr
     end
   end
 
+  always_comb begin
+    next_page = burst_page;
+    next_low  = burst_low;
+    if (w_fire && step_last && next_in_table) begin
+      next_page = ent_addr[w_next][AXI_ADDR_W-1:PAGE_W];
+      next_low  = ent_addr[w_next][PAGE_W-1:0];
+    end else if ((w_fire && step_last && next_arriving) || (!burst_active && aw_fire)) begin
+      next_page = aw_addr[AXI_ADDR_W-1:PAGE_W];
+      next_low  = aw_addr[PAGE_W-1:0];
+    end else if (w_fire) begin
+      next_low = step_low;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    burst_page <= next_page;
+    burst_low  <= next_low;
+  end
+
   always_ff @(posedge clk) begin
     if (w_fire && step_last && next_in_table) begin
-      burst_page <= ent_addr[w_next][AXI_ADDR_W-1:PAGE_W];
-      burst_low <= ent_addr[w_next][PAGE_W-1:0];
       burst_left <= ent_len[w_next];
       burst_size <= ent_size[w_next];
       burst_wrap_mask <= ent_wrap_mask[w_next];
       burst_err <= (ent_resp[w_next] != 2'b00);
     end else if ((w_fire && step_last && next_arriving) || (!burst_active && aw_fire)) begin
-      burst_page <= aw_addr[AXI_ADDR_W-1:PAGE_W];
-      burst_low <= aw_addr[PAGE_W-1:0];
       burst_left <= aw_len;
       burst_size <= aw_size;
       burst_wrap_mask <= aw_wrap_mask;
       burst_err <= (aw_resp != 2'b00);
     end else if (w_fire) begin
-      burst_low  <= step_low;
       burst_left <= burst_left - 1'b1;
     end
   end

@@ -231,6 +231,42 @@ package fly_pkg;
     logic [7:0][3:0]                       mr4_table;
   } cfg_t;
 
+  // address map as the front ends hold it, one-hot source bits with the device rules folded in
+  typedef struct packed {
+    logic [MAP_FIELDS-1:0][CHUNK_ADDR_W-1:0] src;
+    logic [BANK_W-1:0][ROW_W-1:0]            xor_src;
+    logic [14:0]                             capacity_mb;
+    logic [14:0]                             capacity_less;
+  } map_cfg_t;
+
+  // only the device and map fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic map_cfg_t map_decode(cfg_t cfg);
+    /* verilator lint_on UNUSEDSIGNAL */
+    map_cfg_t m;
+    for (int f = 0; f < MAP_FIELDS; f++) begin
+      for (int b = 0; b < CHUNK_ADDR_W; b++) begin
+        m.src[f][b] = (cfg.map_sel[f] == MAP_SEL_W'(b));
+      end
+    end
+    for (int r = 0; r < ROW_W; r++) begin
+      if (5'(r) >= cfg.row_bits) begin
+        m.src[MAP_ROW0+r] = '0;
+      end
+    end
+    if (!cfg.two_ranks) begin
+      m.src[MAP_RANK] = '0;
+    end
+    for (int b = 0; b < BANK_W; b++) begin
+      for (int r = 0; r < ROW_W; r++) begin
+        m.xor_src[b][r] = cfg.xor_en[b] && (cfg.xor_row[b] == 5'(r));
+      end
+    end
+    m.capacity_mb   = cfg.capacity_mb;
+    m.capacity_less = (cfg.capacity_mb == '0) ? '0 : cfg.capacity_mb - 1'b1;
+    return m;
+  endfunction
+
   // mr4 table entry fields
   localparam int MR4T_SCALE_LO = 0;
   localparam int MR4T_DERATE = 2;

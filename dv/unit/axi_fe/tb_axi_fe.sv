@@ -209,13 +209,14 @@ module tb_axi_fe;
 
   // address map
   cfg_t                    map_cfg;
+  map_cfg_t                map_held;
   logic [AXI_ADDR_W-1:0]   map_addr;
   logic [CH_W-1:0]         map_ch;
   dram_addr_t              map_daddr;
   logic                    map_out;
 
   fly_addr_map u_map (
-    .cfg         (map_cfg),
+    .map         (map_held),
     .addr        (map_addr),
     .ch          (map_ch),
     .daddr       (map_daddr),
@@ -240,6 +241,7 @@ module tb_axi_fe;
       for (int b = 0; b < BANK_W; b++) map_cfg.xor_row[b] = 5'($urandom_range(0, 20));
       map_cfg.capacity_mb = 15'($urandom_range(0, 20000));
       map_addr = {$urandom(), $urandom()};
+      map_held = map_decode(map_cfg);
       c = map_addr[AXI_ADDR_W-1:5];
       want_ch = pick_bit(c, map_cfg.map_sel[MAP_CH]);
       want.rank = map_cfg.two_ranks && pick_bit(c, map_cfg.map_sel[MAP_RANK]);
