@@ -105,6 +105,7 @@ module fly_sched
   logic     [WRQ_DEPTH-1:0]                wr_act;
   logic     [WRQ_DEPTH-1:0]                wr_pre;
   logic     [WRQ_DEPTH-1:0]                wr_ready;
+  logic     [NUM_RANKS-1:0]                hp_want;
   logic     [NUM_RANKS-1:0][NUM_BANKS-1:0] pending;
   logic     [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_pending;
   logic     [RDQ_DEPTH-1:0]                rd_live;
@@ -197,6 +198,7 @@ module fly_sched
       .wr_act_q      (wr_act),
       .wr_pre_q      (wr_pre),
       .wr_ok_q       (wr_ready),
+      .hp_want_q     (hp_want),
       .ref_want_q    (ref_want),
       .ref_ok_q      (ref_ok),
       .ref_moot_q    (ref_moot),
@@ -372,6 +374,7 @@ module fly_sched
       .wr_act(wr_act),
       .wr_pre(wr_pre),
       .wr_ok(wr_ready),
+      .hp_want(hp_want),
       .rd_hp_act(rd_hp_act),
       .rd_hp_pre(rd_hp_pre),
       .rd_hp_cas_other(rd_hp_cas_other),

@@ -63,6 +63,7 @@ module fly_sched_elig
     output logic [WRQ_DEPTH-1:0] wr_act_q,
     output logic [WRQ_DEPTH-1:0] wr_pre_q,
     output logic [WRQ_DEPTH-1:0] wr_ok_q,
+    output logic [NUM_RANKS-1:0] hp_want_q,
     // per-entry state for the summaries
     output logic [RDQ_DEPTH-1:0] rd_live_q,
     output logic [RDQ_DEPTH-1:0] rd_dram_q,
@@ -159,6 +160,23 @@ module fly_sched_elig
 
       wr_ok_d[i] = (wr_cas[i] && cas_ok) || (wr_act[i] && act_ok[r][b])
                  || (wr_pre[i] && pre_ok[r][b]);
+    end
+  end
+
+  // ranks with a high-priority cas wanted
+  logic [NUM_RANKS-1:0] hp_want;
+
+  always_comb begin
+    hp_want = '0;
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      if (rd_cas[i] && rd_entry[i].hp) begin
+        hp_want[rd_entry[i].addr.rank] = 1'b1;
+      end
+    end
+    for (int i = 0; i < WRQ_DEPTH; i++) begin
+      if (wr_cas[i] && wr_entry[i].hp) begin
+        hp_want[wr_entry[i].addr.rank] = 1'b1;
+      end
     end
   end
 
@@ -308,6 +326,7 @@ module fly_sched_elig
       wr_act_q       <= '0;
       wr_pre_q       <= '0;
       wr_ok_q        <= '0;
+      hp_want_q      <= '0;
       ref_want_q     <= 1'b0;
       ref_ok_q       <= 1'b0;
       ref_moot_q     <= 1'b0;
@@ -356,6 +375,7 @@ module fly_sched_elig
       wr_act_q <= wr_act;
       wr_pre_q <= wr_pre;
       wr_ok_q <= wr_ok_d;
+      hp_want_q <= hp_want;
       ref_want_q <= ref_want;
       ref_ok_q       <= ref_ok && !(ref_rank_pd[ref_rank] && (ref_cmd != CMD_PDX))
                      && !(ref_rank_sr[ref_rank] && (ref_cmd != CMD_SRX));

@@ -30,6 +30,7 @@ module fly_sched_pick
     input logic     [WRQ_DEPTH-1:0]                wr_act,
     input logic     [WRQ_DEPTH-1:0]                wr_pre,
     input logic     [WRQ_DEPTH-1:0]                wr_ok,
+    input logic     [NUM_RANKS-1:0]                hp_want,
     input logic     [RDQ_DEPTH-1:0]                rd_hp_act,
     input logic     [RDQ_DEPTH-1:0]                rd_hp_pre,
     input logic     [RDQ_DEPTH-1:0]                rd_hp_cas_other,
@@ -138,6 +139,15 @@ module fly_sched_pick
                        || (cmd_q.cmd == CMD_REFPB);
   assign prev_act_like = (cmd_q.cmd == CMD_ACT) || (cmd_q.cmd == CMD_REFPB);
 
+  // previous command per rank, by the kinds it holds off
+  logic [NUM_RANKS-1:0] prev_rank_cmd;
+  logic [NUM_RANKS-1:0] prev_act_cmd;
+  logic [NUM_RANKS-1:0] prev_bank_cmd_rank;
+
+  assign prev_rank_cmd      = (cmd_valid_q && !prev_bank_cmd) ? cmd_q.cs : '0;
+  assign prev_act_cmd       = (cmd_valid_q && prev_act_like) ? cmd_q.cs : '0;
+  assign prev_bank_cmd_rank = (cmd_valid_q && prev_bank_cmd) ? cmd_q.cs : '0;
+
   // a command that the previous one may have made illegal
   // the mask ignores the programmed values, so a limit of one cycle costs a
   // cycle here but needs no comparator
@@ -170,172 +180,164 @@ module fly_sched_pick
     endcase
   endfunction
 
-  // oldest candidate of a class
-  function automatic logic [RDQ_DEPTH-1:0] oldest_rd(
-      input logic [RDQ_DEPTH-1:0] cand, input logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] older);
-    logic [RDQ_DEPTH-1:0] win;
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      win[i] = cand[i] && ((cand & older[i]) == '0);
-    end
-    return win;
-  endfunction
-
-  function automatic logic [WRQ_DEPTH-1:0] oldest_wr(
-      input logic [WRQ_DEPTH-1:0] cand, input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] older);
-    logic [WRQ_DEPTH-1:0] win;
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      win[i] = cand[i] && ((cand & older[i]) == '0);
-    end
-    return win;
-  endfunction
-
   // a forced refresh holds new traffic off the banks it needs
   logic ref_block;
 
   assign ref_block = ref_want && ref_same && ref_forced && ref_starts && !prev_ref_ack_q
                   && !(ref_starts && ref_hold) && !granted && !quiesce_req;
 
-  // read candidates
-  logic                 traffic_ok;
-  logic [RDQ_DEPTH-1:0] rd_cand;
-  logic [RDQ_DEPTH-1:0] rd_hp;
-  logic [RDQ_DEPTH-1:0] rd_old;
+  // a high-priority act or pre stands in for the rule masks until they show it
+  logic                 hp_open_q;
+  logic                 hp_row_q;
+  logic                 hp_row_late_q;
+  logic [NUM_RANKS-1:0] hp_row_cs_q;
+  logic [   BANK_W-1:0] hp_row_bank_q;
+  logic [NUM_RANKS-1:0] hp_row_rank;
+  logic [NUM_RANKS-1:0] hp_row_late;
+  logic [NUM_RANKS-1:0] hp_busy;
+
+  assign hp_row_rank = (hp_row_q ? cmd_q.cs : '0) | hp_row_late;
+  assign hp_row_late = hp_row_late_q ? hp_row_cs_q : '0;
+  assign hp_busy     = escape ? '0 : (hp_want | (hp_open_q ? cmd_q.cs : '0));
+
+  // read and write candidates
+  logic                   traffic_ok;
+  logic       [      3:0] rd_take;
+  logic       [      3:0] wr_take;
+  logic                   rd_hp_any;
+  logic                   rd_old_any;
+  logic                   rd_hit_any;
+  logic                   rd_row_any;
+  logic                   wr_hp_any;
+  logic                   wr_old_any;
+  logic                   wr_hit_any;
+  logic                   wr_row_any;
+  // verilator lint_off UNUSEDSIGNAL
+  // the class and dependency bits of a picked entry are not needed here, and
+  // a write is never a forward
+  rdq_entry_t             rd_pick;
+  wrq_entry_t             wr_pick;
+  logic                   wr_pick_fwd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [RDQ_IDX_W-1:0]   rd_idx;
+  logic [WRQ_IDX_W-1:0]   wr_idx;
+  logic                   rd_pick_cas;
+  logic                   rd_pick_act;
+  logic                   rd_pick_fwd;
+  logic                   rd_pick_hp;
+  logic                   wr_pick_cas;
+  logic                   wr_pick_act;
+  logic                   wr_pick_hp;
 
   assign traffic_ok = traffic_en && !quiesce_req && !granted;
 
-  always_comb begin
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      logic [RANK_W-1:0] r;
-      logic [BANK_W-1:0] b;
-      logic [NUM_RANKS-1:0] cs;
-      logic hp;
-      logic old;
-      logic free;
-      logic blocked;
-      kind_e kind;
-      r    = rd_rank[i];
-      b    = rd_bank[i];
-      cs   = NUM_RANKS'(1) << r;
-      hp   = rd_hp_class[i];
-      old  = rd_old_class[i];
-      free = hp || (escape && old);
-      if (rd_fwd[i]) begin
-        kind = KIND_FWD;
-      end else if (rd_cas[i]) begin
-        kind = KIND_CAS;
-      end else if (rd_act[i]) begin
-        kind = KIND_ACT;
-      end else begin
-        kind = KIND_PRE;
-      end
+  fly_sched_cand #(
+      .DEPTH  (RDQ_DEPTH),
+      .ENTRY_W($bits(rdq_entry_t)),
+      .WRITE  (1'b0)
+  ) u_rd_cand (
+      .valid           (rd_valid),
+      .entry           (rd_entry),
+      .older           (rd_older),
+      .ok              (rd_ok),
+      .cas             (rd_cas),
+      .act             (rd_act),
+      .pre             (rd_pre),
+      .fwd             (rd_fwd),
+      .rank            (rd_rank),
+      .bank            (rd_bank),
+      .hp              (rd_hp_class),
+      .old             (rd_old_class),
+      .hp_act          (rd_hp_act),
+      .hp_pre          (rd_hp_pre),
+      .hp_cas_other    (rd_hp_cas_other),
+      .old_cas_other   (rd_old_cas_other),
+      .old_bank        (rd_old_bank),
+      .hp_hit          (rd_hp_hit),
+      .rd_hit          (rd_rd_hit),
+      .wr_hit          (rd_wr_hit),
+      .ref_target      (rd_ref_target),
+      .prev_cas        (prev_cas),
+      .prev_rank_cmd   (prev_rank_cmd),
+      .prev_act_cmd    (prev_act_cmd),
+      .prev_bank_cmd   (prev_bank_cmd_rank),
+      .prev_bank       (cmd_q.bank),
+      .prev_issue      (prev_rd_issue_q),
+      .prev_idx        (prev_rd_idx_q),
+      .hp_busy         (hp_busy),
+      .hp_row_rank     (hp_row_rank),
+      .hp_row_late     (hp_row_late),
+      .hp_row_late_bank(hp_row_bank_q),
+      .traffic_ok      (traffic_ok),
+      .ref_block       (ref_block),
+      .write_turn      (write_turn),
+      .escape          (escape),
+      .hp_any          (rd_hp_any),
+      .old_any         (rd_old_any),
+      .hit_any         (rd_hit_any),
+      .row_any         (rd_row_any),
+      .take            (rd_take),
+      .pick            (rd_pick),
+      .pick_idx        (rd_idx),
+      .pick_cas        (rd_pick_cas),
+      .pick_act        (rd_pick_act),
+      .pick_fwd        (rd_pick_fwd),
+      .pick_hp         (rd_pick_hp)
+  );
 
-      blocked = shadowed(cs, b, kind);
-      if (!rd_fwd[i]) begin
-        blocked = blocked || ((rd_act[i] || rd_cas[i]) && ref_block && rd_ref_target[i]);
-        blocked = blocked || (!free && rd_act[i] && rd_hp_act[i]);
-        blocked = blocked || (!free && rd_cas[i] && rd_hp_pre[i]);
-        // a cas on another rank restarts trtrs, so hold them while a
-        // high-priority or over-age cas waits
-        blocked = blocked || (!free && rd_cas[i] && rd_hp_cas_other[i]);
-        blocked = blocked || (!hp && !old && rd_cas[i] && rd_old_cas_other[i]);
-        blocked = blocked || (!hp && !old && rd_cas[i] && rd_old_bank[i]);
-        blocked = blocked || (rd_pre[i] && rd_hp_hit[i] && !(escape && old));
-        blocked = blocked || (!hp && !old && rd_pre[i]
-                           && (write_turn ? rd_wr_hit[i] : rd_rd_hit[i]));
-      end
-      blocked = blocked || (escape && hp && (rd_cas[i] || rd_fwd[i]));
-      blocked = blocked || (prev_rd_issue_q && (prev_rd_idx_q == RDQ_IDX_W'(i)));
-
-      rd_cand[i] = traffic_ok && rd_valid[i] && rd_ok[i] && !blocked
-                && (rd_cas[i] || rd_act[i] || rd_pre[i] || rd_fwd[i]);
-      rd_hp[i] = hp;
-      rd_old[i] = old;
-    end
-  end
-
-  // write candidates
-  logic [WRQ_DEPTH-1:0] wr_cand;
-  logic [WRQ_DEPTH-1:0] wr_hp;
-  logic [WRQ_DEPTH-1:0] wr_old;
-
-  always_comb begin
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      logic [RANK_W-1:0] r;
-      logic [BANK_W-1:0] b;
-      logic [NUM_RANKS-1:0] cs;
-      logic hp;
-      logic old;
-      logic free;
-      logic blocked;
-      kind_e kind;
-      r    = wr_rank[i];
-      b    = wr_bank[i];
-      cs   = NUM_RANKS'(1) << r;
-      hp   = wr_hp_class[i];
-      old  = wr_old_class[i];
-      free = hp || (escape && old);
-      if (wr_cas[i]) begin
-        kind = KIND_CAS;
-      end else if (wr_act[i]) begin
-        kind = KIND_ACT;
-      end else begin
-        kind = KIND_PRE;
-      end
-
-      blocked = shadowed(cs, b, kind);
-      blocked = blocked || ((wr_act[i] || wr_cas[i]) && ref_block && wr_ref_target[i]);
-      blocked = blocked || (!free && wr_act[i] && wr_hp_act[i]);
-      blocked = blocked || (!free && wr_cas[i] && wr_hp_pre[i]);
-      blocked = blocked || (!free && wr_cas[i] && wr_hp_cas_other[i]);
-      blocked = blocked || (!hp && !old && wr_cas[i] && wr_old_cas_other[i]);
-      blocked = blocked || (!hp && !old && wr_cas[i] && wr_old_bank[i]);
-      blocked = blocked || (wr_pre[i] && wr_hp_hit[i] && !(escape && old));
-      blocked = blocked || (!hp && !old && wr_pre[i] && (write_turn ? wr_wr_hit[i] : wr_rd_hit[i]));
-      blocked = blocked || (escape && hp && wr_cas[i]);
-      blocked = blocked || (prev_wr_issue_q && (prev_wr_idx_q == WRQ_IDX_W'(i)));
-
-      wr_cand[i] = traffic_ok && wr_valid[i] && wr_ok[i] && !blocked
-                && (wr_cas[i] || wr_act[i] || wr_pre[i]);
-      wr_hp[i] = hp;
-      wr_old[i] = old;
-    end
-  end
-
-  // classes, each reduced to its oldest entry in parallel
-  logic [RDQ_DEPTH-1:0] rd_hp_win;
-  logic [RDQ_DEPTH-1:0] rd_old_win;
-  logic [RDQ_DEPTH-1:0] rd_hit_win;
-  logic [RDQ_DEPTH-1:0] rd_row_win;
-  logic [WRQ_DEPTH-1:0] wr_hp_win;
-  logic [WRQ_DEPTH-1:0] wr_old_win;
-  logic [WRQ_DEPTH-1:0] wr_hit_win;
-  logic [WRQ_DEPTH-1:0] wr_row_win;
-  logic                 rd_hp_any;
-  logic                 rd_old_any;
-  logic                 rd_hit_any;
-  logic                 rd_row_any;
-  logic                 wr_hp_any;
-  logic                 wr_old_any;
-  logic                 wr_hit_any;
-  logic                 wr_row_any;
-
-  assign rd_hp_win  = oldest_rd(rd_cand & rd_hp, rd_older);
-  assign rd_old_win = oldest_rd(rd_cand & rd_old, rd_older);
-  assign rd_hit_win = oldest_rd(rd_cand & (rd_cas | rd_fwd), rd_older);
-  assign rd_row_win = oldest_rd(rd_cand & (rd_act | rd_pre), rd_older);
-  assign wr_hp_win  = oldest_wr(wr_cand & wr_hp, wr_older);
-  assign wr_old_win = oldest_wr(wr_cand & wr_old, wr_older);
-  assign wr_hit_win = oldest_wr(wr_cand & wr_cas, wr_older);
-  assign wr_row_win = oldest_wr(wr_cand & (wr_act | wr_pre), wr_older);
-
-  assign rd_hp_any  = |(rd_cand & rd_hp);
-  assign rd_old_any = |(rd_cand & rd_old);
-  assign rd_hit_any = |(rd_cand & (rd_cas | rd_fwd));
-  assign rd_row_any = |(rd_cand & (rd_act | rd_pre));
-  assign wr_hp_any  = |(wr_cand & wr_hp);
-  assign wr_old_any = |(wr_cand & wr_old);
-  assign wr_hit_any = |(wr_cand & wr_cas);
-  assign wr_row_any = |(wr_cand & (wr_act | wr_pre));
+  fly_sched_cand #(
+      .DEPTH  (WRQ_DEPTH),
+      .ENTRY_W($bits(wrq_entry_t)),
+      .WRITE  (1'b1)
+  ) u_wr_cand (
+      .valid           (wr_valid),
+      .entry           (wr_entry),
+      .older           (wr_older),
+      .ok              (wr_ok),
+      .cas             (wr_cas),
+      .act             (wr_act),
+      .pre             (wr_pre),
+      .fwd             ('0),
+      .rank            (wr_rank),
+      .bank            (wr_bank),
+      .hp              (wr_hp_class),
+      .old             (wr_old_class),
+      .hp_act          (wr_hp_act),
+      .hp_pre          (wr_hp_pre),
+      .hp_cas_other    (wr_hp_cas_other),
+      .old_cas_other   (wr_old_cas_other),
+      .old_bank        (wr_old_bank),
+      .hp_hit          (wr_hp_hit),
+      .rd_hit          (wr_rd_hit),
+      .wr_hit          (wr_wr_hit),
+      .ref_target      (wr_ref_target),
+      .prev_cas        (prev_cas),
+      .prev_rank_cmd   (prev_rank_cmd),
+      .prev_act_cmd    (prev_act_cmd),
+      .prev_bank_cmd   (prev_bank_cmd_rank),
+      .prev_bank       (cmd_q.bank),
+      .prev_issue      (prev_wr_issue_q),
+      .prev_idx        (prev_wr_idx_q),
+      .hp_busy         (hp_busy),
+      .hp_row_rank     (hp_row_rank),
+      .hp_row_late     (hp_row_late),
+      .hp_row_late_bank(hp_row_bank_q),
+      .traffic_ok      (traffic_ok),
+      .ref_block       (ref_block),
+      .write_turn      (write_turn),
+      .escape          (escape),
+      .hp_any          (wr_hp_any),
+      .old_any         (wr_old_any),
+      .hit_any         (wr_hit_any),
+      .row_any         (wr_row_any),
+      .take            (wr_take),
+      .pick            (wr_pick),
+      .pick_idx        (wr_idx),
+      .pick_cas        (wr_pick_cas),
+      .pick_act        (wr_pick_act),
+      .pick_fwd        (wr_pick_fwd),
+      .pick_hp         (wr_pick_hp)
+  );
 
   // refresh, sequencer, idle close and wake-up candidates
   logic                 ref_cand;
@@ -360,12 +362,15 @@ module fly_sched_pick
             && !(ref_starts && ref_hold)
             && !(quiesce_req && !ref_moot && (ref_cmd.cmd != CMD_PDX))
             && !(!ref_urgent && ref_rank_hp)
+            && !(!ref_urgent && (ref_cmd.cmd == CMD_MRR) && (hp_busy != '0))
             && (ref_moot || !shadowed(ref_cmd.cs, ref_cmd.bank, kind_of(ref_cmd.cmd)));
 
     seq_cand = granted && seq_want && seq_ok && !prev_seq_issued_q &&
         !shadowed(seq_cmd.cs, seq_cmd.bank, kind_of(seq_cmd.cmd));
 
-    idle_cand = traffic_ok && idle_want &&
+    // idle close sees queued requests three cycles late, so it also waits
+    // while the rank has a high-priority cas to make
+    idle_cand = traffic_ok && idle_want && !hp_busy[idle_rank] &&
         !shadowed(NUM_RANKS'(1) << idle_rank, idle_bank, KIND_PRE);
 
     wake_rank = '0;
@@ -379,16 +384,14 @@ module fly_sched_pick
   end
 
   // priority
-  source_e                 source;
-  logic    [RDQ_DEPTH-1:0] rd_sel;
-  logic    [WRQ_DEPTH-1:0] wr_sel;
+  source_e source;
 
   always_comb begin
     logic old_rd_first;
     old_rd_first = !write_turn;
     source = SRC_NONE;
-    rd_sel = '0;
-    wr_sel = '0;
+    rd_take = '0;
+    wr_take = '0;
     if (granted) begin
       if (seq_cand) begin
         source = SRC_SEQ;
@@ -399,74 +402,38 @@ module fly_sched_pick
       source = SRC_WAKE;
     end else if (!escape && rd_hp_any) begin
       source = SRC_RD;
-      rd_sel = rd_hp_win;
+      rd_take[0] = 1'b1;
     end else if (!escape && wr_hp_any) begin
       source = SRC_WR;
-      wr_sel = wr_hp_win;
+      wr_take[0] = 1'b1;
     end else if (rd_old_any && (old_rd_first || !wr_old_any)) begin
       source = SRC_RD;
-      rd_sel = rd_old_win;
+      rd_take[1] = 1'b1;
     end else if (wr_old_any) begin
       source = SRC_WR;
-      wr_sel = wr_old_win;
+      wr_take[1] = 1'b1;
     end else if (escape && rd_hp_any) begin
       source = SRC_RD;
-      rd_sel = rd_hp_win;
+      rd_take[0] = 1'b1;
     end else if (escape && wr_hp_any) begin
       source = SRC_WR;
-      wr_sel = wr_hp_win;
+      wr_take[0] = 1'b1;
     end else if (!write_turn && rd_hit_any) begin
       source = SRC_RD;
-      rd_sel = rd_hit_win;
+      rd_take[2] = 1'b1;
     end else if (write_turn && wr_hit_any) begin
       source = SRC_WR;
-      wr_sel = wr_hit_win;
+      wr_take[2] = 1'b1;
     end else if (!write_turn && rd_row_any) begin
       source = SRC_RD;
-      rd_sel = rd_row_win;
+      rd_take[3] = 1'b1;
     end else if (write_turn && wr_row_any) begin
       source = SRC_WR;
-      wr_sel = wr_row_win;
+      wr_take[3] = 1'b1;
     end else if (ref_cand) begin
       source = SRC_REF;
     end else if (idle_cand) begin
       source = SRC_IDLE;
-    end
-  end
-
-  // selected entries
-  rdq_entry_t                 rd_pick;
-  wrq_entry_t                 wr_pick;
-  logic                       rd_pick_cas;
-  logic                       rd_pick_act;
-  logic                       rd_pick_fwd;
-  logic                       wr_pick_cas;
-  logic                       wr_pick_act;
-  logic       [RDQ_IDX_W-1:0] rd_idx;
-  logic       [WRQ_IDX_W-1:0] wr_idx;
-
-  always_comb begin
-    rd_pick     = '0;
-    rd_pick_cas = 1'b0;
-    rd_pick_act = 1'b0;
-    rd_pick_fwd = 1'b0;
-    rd_idx      = '0;
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      rd_pick     = rd_pick | (rd_sel[i] ? rd_entry[i] : '0);
-      rd_pick_cas = rd_pick_cas || (rd_sel[i] && rd_cas[i]);
-      rd_pick_act = rd_pick_act || (rd_sel[i] && rd_act[i]);
-      rd_pick_fwd = rd_pick_fwd || (rd_sel[i] && rd_fwd[i]);
-      rd_idx      = rd_idx | (rd_sel[i] ? RDQ_IDX_W'(i) : '0);
-    end
-    wr_pick     = '0;
-    wr_pick_cas = 1'b0;
-    wr_pick_act = 1'b0;
-    wr_idx      = '0;
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      wr_pick     = wr_pick | (wr_sel[i] ? wr_entry[i] : '0);
-      wr_pick_cas = wr_pick_cas || (wr_sel[i] && wr_cas[i]);
-      wr_pick_act = wr_pick_act || (wr_sel[i] && wr_act[i]);
-      wr_idx      = wr_idx | (wr_sel[i] ? WRQ_IDX_W'(i) : '0);
     end
   end
 
@@ -480,6 +447,8 @@ module fly_sched_pick
   mrr_dst_e  next_mrr_dst;
   logic      next_hp_cas;
   logic      next_be_cas;
+  logic      next_hp_open;
+  logic      next_hp_row;
 
   always_comb begin
     next_valid     = 1'b0;
@@ -491,6 +460,8 @@ module fly_sched_pick
     next_mrr_dst   = MRR_TO_REFRESH;
     next_hp_cas    = 1'b0;
     next_be_cas    = 1'b0;
+    next_hp_open   = 1'b0;
+    next_hp_row    = 1'b0;
     rd_issue       = 1'b0;
     wr_issue       = 1'b0;
     ref_ack        = 1'b0;
@@ -542,12 +513,15 @@ module fly_sched_pick
           next_issue_cmd = CMD_RD;
           next_kind      = rd_pick_fwd ? TAG_FWD : TAG_READ;
           rd_issue       = 1'b1;
-          next_hp_cas    = |(rd_sel & rd_hp_class);
-          next_be_cas    = !(|(rd_sel & rd_hp_class));
+          next_hp_cas    = rd_pick_hp;
+          next_be_cas    = !rd_pick_hp;
         end else if (rd_pick_act) begin
           next_cmd.cmd = CMD_ACT;
+          next_hp_open = rd_pick_hp;
+          next_hp_row  = rd_pick_hp;
         end else begin
           next_cmd.cmd = CMD_PRE;
+          next_hp_row  = rd_pick_hp;
         end
       end
       SRC_WR: begin
@@ -561,12 +535,15 @@ module fly_sched_pick
           next_issue     = 1'b1;
           next_issue_cmd = next_cmd.cmd;
           wr_issue       = 1'b1;
-          next_hp_cas    = |(wr_sel & wr_hp_class);
-          next_be_cas    = !(|(wr_sel & wr_hp_class));
+          next_hp_cas    = wr_pick_hp;
+          next_be_cas    = !wr_pick_hp;
         end else if (wr_pick_act) begin
           next_cmd.cmd = CMD_ACT;
+          next_hp_open = wr_pick_hp;
+          next_hp_row  = wr_pick_hp;
         end else begin
           next_cmd.cmd = CMD_PRE;
+          next_hp_row  = wr_pick_hp;
         end
       end
       default: begin
@@ -612,6 +589,11 @@ module fly_sched_pick
       prev_wr_idx_q     <= '0;
       prev_ref_ack_q    <= 1'b0;
       prev_seq_issued_q <= 1'b0;
+      hp_open_q         <= 1'b0;
+      hp_row_q          <= 1'b0;
+      hp_row_late_q     <= 1'b0;
+      hp_row_cs_q       <= '0;
+      hp_row_bank_q     <= '0;
     end else begin
       cmd_valid_q       <= next_valid;
       cmd_q             <= next_cmd;
@@ -634,6 +616,11 @@ module fly_sched_pick
       prev_wr_idx_q     <= wr_idx;
       prev_ref_ack_q    <= ref_ack;
       prev_seq_issued_q <= seq_issued;
+      hp_open_q         <= next_hp_open;
+      hp_row_q          <= next_hp_row;
+      hp_row_late_q     <= hp_row_q;
+      hp_row_cs_q       <= cmd_q.cs;
+      hp_row_bank_q     <= cmd_q.bank;
     end
   end
 

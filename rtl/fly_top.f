@@ -31,6 +31,7 @@ rtl/fly_sched_timing.sv
 rtl/fly_sched_elig.sv
 rtl/fly_sched_rules.sv
 rtl/fly_sched_ctrl.sv
+rtl/fly_sched_cand.sv
 rtl/fly_sched_pick.sv
 rtl/fly_sched.sv
 rtl/fly_refresh_pick.sv
