@@ -1056,16 +1056,30 @@ task automatic test_blackout_full_queues();
   prefill(34'h0020_0000, 16384);
 
   // one-chunk reads and writes to many rows of bank 0 drain at one row cycle each, so the queues fill
+  // reads and writes are capped apart, so that writes waiting for the full write queues never hold reads back
   bg_run = 1;
   fork
     begin
+      int reads_sent;
+      int writes_sent;
+      reads_sent = 0;
+      writes_sent = 0;
       while (bg_run) begin
+        bit write;
         fly_tb_txn t;
-        t = make($urandom_range(NUM_PORTS - 1), $urandom_range(1),
-                 34'h0100_0000 + AXI_ADDR_W'($urandom_range(255)) * 34'h8000 + AXI_ADDR_W'($urandom_range(127) * 32),
-                 1, 4, BURST_INCR, $urandom_range(11), 0);
-        send(t);
-        while (bg_run && sent - completed() >= 200) @(posedge clk);
+        write = $urandom_range(1);
+        if (reads_sent - ref_model.reads_done >= 120) write = 1;
+        if (writes_sent - ref_model.writes_done >= 80) write = 0;
+        if (reads_sent - ref_model.reads_done < 120 || writes_sent - ref_model.writes_done < 80) begin
+          t = make($urandom_range(NUM_PORTS - 1), write,
+                   34'h0100_0000 + AXI_ADDR_W'($urandom_range(255)) * 34'h8000 + AXI_ADDR_W'($urandom_range(127) * 32),
+                   1, 4, BURST_INCR, $urandom_range(11), 0);
+          send(t);
+          if (write) writes_sent++;
+          else reads_sent++;
+        end else begin
+          @(posedge clk);
+        end
       end
     end
   join_none
