@@ -111,10 +111,12 @@ APB4 slave
 
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``,
 ``prdata[31:0]``, ``pready``, ``pslverr``. ``pstrb`` and ``pprot`` are ignored (every write writes the whole
-word). An access whose ``paddr[1:0]`` is not zero gets PSLVERR. Every access completes in its first access
-cycle except a read of ``UC_DATA``, which takes one wait state. A refused ``UC_DATA`` read takes the wait state
-too and gets PSLVERR in its second access cycle. ``prdata`` is zero in every cycle except the completing cycle of
-a read that gets no PSLVERR.
+word). An access whose ``paddr[1:0]`` is not zero gets PSLVERR. ``pready`` is high in the first access cycle
+of every access except a read of ``UC_DATA``, which takes one wait state: ``pready`` is low in its first access
+cycle and high in its second. A refused ``UC_DATA`` read takes the wait state too and gets PSLVERR in its second
+access cycle. A read of any other register returns the value that the register held in the setup cycle
+(``psel`` high, ``penable`` low), because the read data is registered at the end of that cycle. ``prdata`` is
+zero in every cycle except the completing cycle of a read that gets no PSLVERR.
 
 Frequency-change request port and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

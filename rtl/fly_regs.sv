@@ -60,7 +60,9 @@ module fly_regs
   logic                                             uc_allowed;
   logic                                             refused;
   logic                                             error;
+  logic                                             setup_read;
   logic [APB_DATA_W-1:0]                            read_data;
+  logic [APB_DATA_W-1:0]                            rdata_q;
 
   // registers
   logic                                             traffic_en_q;
@@ -190,7 +192,7 @@ module fly_regs
     end
   end
 
-  // read data
+  // read mux
   always_comb begin
     read_data = '0;
     if (tbank_sel) begin
@@ -220,7 +222,6 @@ module fly_regs
         REG_SEQ_ENTRY01: read_data = {6'd0, fc_entry_q[1], 6'd0, fc_entry_q[0]};
         REG_SEQ_ENTRY2U: read_data = {6'd0, phyupd_entry_q, 6'd0, fc_entry_q[2]};
         REG_UC_ADDR: read_data = {22'd0, uc_addr_q};
-        REG_UC_DATA: read_data = uc_read_ok_q ? seq.uc_rdata : '0;
         REG_STATUS: begin
           read_data = {6'd0, seq.pc, 11'd0, seq.owns_bus, seq.halted, seq.idle, cfg.active_sp};
         end
@@ -239,7 +240,21 @@ module fly_regs
     end
   end
 
-  assign prdata  = (done && !pwrite && !error) ? read_data : '0;
+  // read data is taken at the end of the setup phase, so the mux stays off the port paths, and it is cleared
+  // after the access phase, which always follows
+  assign setup_read = psel && !penable && !pwrite && !uc_data_sel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (setup_read && !unmapped) begin
+      rdata_q <= read_data;
+    end else begin
+      rdata_q <= '0;
+    end
+  end
+
+  assign prdata  = (rdata_q | (uc_read_ok_q ? seq.uc_rdata : '0)) & {APB_DATA_W{rst_n}};
   assign pready  = !uc_read_first && rst_n;
   assign pslverr = done && error;
 

@@ -8,6 +8,7 @@ module fly_regs_chk
   input logic            pwrite,
   input logic            pready,
   input logic            pslverr,
+  input logic [APB_DATA_W-1:0] prdata,
   input logic            uc_data_sel,
   input logic            uc_read_first,
   input logic            uc_wr,
@@ -64,6 +65,10 @@ module fly_regs_chk
   assert property (swap_valid |=> active_sp == $past(swap_sp))
   else $error("active set point missed the swap edge");
 
+  a_prdata_idle :
+  assert property (!(psel && penable && pready && !pwrite && !pslverr) |-> prdata == '0)
+  else $error("prdata outside the completing cycle of a read");
+
   // reset values
   a_reset_outputs :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !pready && !irq)
@@ -79,6 +84,7 @@ bind fly_regs fly_regs_chk u_regs_chk (
   .pwrite       (pwrite),
   .pready       (pready),
   .pslverr      (pslverr),
+  .prdata       (prdata),
   .uc_data_sel  (uc_data_sel),
   .uc_read_first(uc_read_first),
   .uc_wr        (seq.uc_wr),
