@@ -2,8 +2,10 @@
 own
 grant
 timing
-hp
-hp_margin
+hp_row
+hp_cas
+hp_margin_row
+hp_margin_cas
 hp_sp2
 own_full
 
@@ -13,10 +15,14 @@ grant: mode bmc
 grant: depth 56
 timing: mode bmc
 timing: depth 14
-hp: mode bmc
-hp: depth 30
-hp_margin: mode bmc
-hp_margin: depth 30
+hp_row: mode bmc
+hp_row: depth 20
+hp_cas: mode bmc
+hp_cas: depth 20
+hp_margin_row: mode bmc
+hp_margin_row: depth 20
+hp_margin_cas: mode bmc
+hp_margin_cas: depth 20
 hp_sp2: mode bmc
 hp_sp2: depth 56
 own_full: mode bmc
@@ -26,8 +32,10 @@ own_full: depth 12
 own: abc pdr
 grant: abc bmc3
 timing: abc bmc3
-hp: abc bmc3
-hp_margin: abc bmc3
+hp_row: abc bmc3
+hp_cas: abc bmc3
+hp_margin_row: abc bmc3
+hp_margin_cas: abc bmc3
 hp_sp2: abc bmc3
 own_full: abc bmc3
 
@@ -36,8 +44,10 @@ own: read_slang -G PROOF=0 --top fv_sched -f files.f
 own_full: read_slang -G PROOF=0 --top fv_sched -f files.f
 grant: read_slang -G PROOF=3 --top fv_sched -f files.f
 timing: read_slang -G PROOF=1 --top fv_sched -f files.f
-hp: read_slang -G PROOF=2 -G HP_SLACK=16 --top fv_sched -f files.f
-hp_margin: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_RAS_MARGIN=2 --top fv_sched -f files.f
+hp_row: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_TIMING_MAX=3 -G HP_PART=1 --top fv_sched -f files.f
+hp_cas: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_TIMING_MAX=3 -G HP_PART=2 --top fv_sched -f files.f
+hp_margin_row: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_RAS_MARGIN=2 -G HP_PART=1 --top fv_sched -f files.f
+hp_margin_cas: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_RAS_MARGIN=2 -G HP_PART=2 --top fv_sched -f files.f
 hp_sp2: read_slang -G PROOF=2 -G HP_SLACK=16 -G HP_PROFILE_SP2=1 --top fv_sched -f files.f
 prep -top fv_sched
 

@@ -6,7 +6,9 @@ module fv_sched
   parameter int HP_SLACK = 16,
   parameter int HP_TIMING_MAX = 4,
   parameter int HP_RAS_MARGIN = 0,
-  parameter bit HP_PROFILE_SP2 = 1'b0
+  parameter bit HP_PROFILE_SP2 = 1'b0,
+  // 0 the whole high-priority wait, 1 the wait for its row, 2 the rest
+  parameter int HP_PART = 0
 ) (
   input logic                                clk,
 
@@ -68,8 +70,43 @@ module fv_sched
   fly_ref_if   u_ref ();
   fly_seq_if   u_seq ();
 
-  assign u_cfg.cfg       = cfg_q;
-  assign u_cfg.tim       = tim_q;
+  // the latency proofs tie what their environment never uses to constants, so
+  // that those paths leave the model
+  localparam bit HP = PROOF == 2;
+
+  cfg_t    cfg_dut;
+  timing_t tim_dut;
+  logic    derate_dut;
+
+  always_comb begin
+    cfg_dut    = cfg_q;
+    tim_dut    = tim_q;
+    derate_dut = derate_q;
+    if (HP) begin
+      cfg_dut.traffic_en      = 1'b1;
+      cfg_dut.idle_close[9:4] = '0;
+    end
+    if (HP && !HP_PROFILE_SP2) begin
+      tim_dut.rp_ab           = 8'd1;
+      tim_dut.xp              = 8'd1;
+      tim_dut.cke             = 8'd1;
+      tim_dut.mrw             = 8'd1;
+      tim_dut.rfc_ab          = 10'd1;
+      tim_dut.xsr             = 10'd1;
+      tim_dut.zqcal           = 10'd1;
+      tim_dut.zqlat           = 8'd1;
+      tim_dut.rddata_en       = 8'd1;
+      tim_dut.wrlat           = 8'd1;
+      tim_dut.rdlat           = 8'd1;
+      tim_dut.refi            = 16'd1;
+      tim_dut.refi_pb         = 16'd1;
+      // derating only adds to the programmed values, which are free here
+      derate_dut              = 1'b0;
+    end
+  end
+
+  assign u_cfg.cfg       = cfg_dut;
+  assign u_cfg.tim       = tim_dut;
   assign u_cfg.active_sp = '0;
 
   assign u_qs.rd_valid = rd_valid;
@@ -80,18 +117,36 @@ module fv_sched
   assign u_qs.wr_older = wr_older;
   assign u_qs.wr_count = wr_count;
 
+  // refresh and sequencer inputs, the latency proofs keeping per-bank refresh
+  // and polls only
+  logic                 ref_forced_dut;
+  logic [NUM_RANKS-1:0] ref_rank_pd_dut;
+  logic [NUM_RANKS-1:0] ref_rank_sr_dut;
+  cmd_e                 ref_cmd_dut;
+  logic                 ref_hold_dut;
+  logic                 quiesce_req_dut;
+  logic                 seq_valid_dut;
+
+  assign ref_forced_dut  = HP ? 1'b0 : ref_forced;
+  assign ref_rank_pd_dut = HP ? '0 : ref_rank_pd;
+  assign ref_rank_sr_dut = HP ? '0 : ref_rank_sr;
+  assign ref_cmd_dut     = (HP && (ref_cmd != CMD_MRR)) ? CMD_REFPB : ref_cmd;
+  assign ref_hold_dut    = HP ? 1'b0 : ref_hold;
+  assign quiesce_req_dut = HP ? 1'b0 : quiesce_req;
+  assign seq_valid_dut   = HP ? 1'b0 : seq_valid;
+
   assign u_ref.req_valid  = ref_valid;
-  assign u_ref.req_cmd    = ref_cmd;
+  assign u_ref.req_cmd    = ref_cmd_dut;
   assign u_ref.req_rank   = ref_rank;
   assign u_ref.req_bank   = ref_bank;
-  assign u_ref.req_forced = ref_forced;
-  assign u_ref.rank_pd    = ref_rank_pd;
-  assign u_ref.rank_sr    = ref_rank_sr;
-  assign u_ref.derate     = derate_q;
+  assign u_ref.req_forced = ref_forced_dut;
+  assign u_ref.rank_pd    = ref_rank_pd_dut;
+  assign u_ref.rank_sr    = ref_rank_sr_dut;
+  assign u_ref.derate     = derate_dut;
 
-  assign u_seq.ref_hold    = ref_hold;
-  assign u_seq.quiesce_req = quiesce_req;
-  assign u_seq.cmd_valid   = seq_valid;
+  assign u_seq.ref_hold    = ref_hold_dut;
+  assign u_seq.quiesce_req = quiesce_req_dut;
+  assign u_seq.cmd_valid   = seq_valid_dut;
   assign u_seq.cmd         = seq_cmd;
 
   logic     phy_cmd_valid;
@@ -132,23 +187,23 @@ module fv_sched
     .wr_issue    (u_qs.wr_issue),
     .wr_issue_idx(u_qs.wr_issue_idx),
     .ref_valid   (ref_valid),
-    .ref_cmd     (ref_cmd),
+    .ref_cmd     (ref_cmd_dut),
     .ref_rank    (ref_rank),
     .ref_bank    (ref_bank),
-    .ref_forced  (ref_forced),
+    .ref_forced  (ref_forced_dut),
     .ref_ack     (u_ref.req_ack),
-    .ref_rank_pd (ref_rank_pd),
-    .ref_rank_sr (ref_rank_sr),
-    .derate      (derate_q),
-    .ref_hold    (ref_hold),
-    .quiesce_req (quiesce_req),
+    .ref_rank_pd (ref_rank_pd_dut),
+    .ref_rank_sr (ref_rank_sr_dut),
+    .derate      (derate_dut),
+    .ref_hold    (ref_hold_dut),
+    .quiesce_req (quiesce_req_dut),
     .quiesce_gnt (u_seq.quiesce_gnt),
     .rfc_busy    (u_seq.rfc_busy),
-    .seq_valid   (seq_valid),
+    .seq_valid   (seq_valid_dut),
     .seq_cmd     (seq_cmd),
     .seq_issued  (u_seq.cmd_issued),
-    .cfg         (cfg_q),
-    .tim         (tim_q)
+    .cfg         (cfg_dut),
+    .tim         (tim_dut)
   );
 
   if ((PROOF == 0) || (PROOF == 3)) begin : g_own
@@ -185,12 +240,13 @@ module fv_sched
 
   if (PROOF == 2) begin : g_hp
     fv_sched_hp #(
-      .SLACK(HP_SLACK)
+      .SLACK(HP_SLACK),
+      .PART (HP_PART)
     ) u_prop (
       .clk         (clk),
       .rst_n       (rst_n),
-      .tim         (tim_q),
-      .derate      (derate_q),
+      .tim         (tim_dut),
+      .derate      (derate_dut),
       .rd_valid    (rd_valid),
       .rd_entry    (rd_entry),
       .wr_valid    (wr_valid),
@@ -199,6 +255,8 @@ module fv_sched
       .rd_issue_idx(u_qs.rd_issue_idx),
       .wr_issue    (u_qs.wr_issue),
       .wr_issue_idx(u_qs.wr_issue_idx),
+      .phy_cmd_valid(phy_cmd_valid),
+      .phy_cmd     (phy_cmd),
       .watch_start (watch_start),
       .watch_idx   (watch_idx)
     );

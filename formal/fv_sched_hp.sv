@@ -2,7 +2,11 @@ module fv_sched_hp
   import fly_pkg::*;
 #(
   // cycles beyond a row cycle, a per-bank refresh and the activate to read time
-  parameter int SLACK = 16
+  parameter int SLACK = 16,
+  // 0 the whole wait, 1 the wait for the row, 2 the wait from the open row to the read
+  parameter int PART = 0,
+  // the share of SLACK that the wait for the row may take
+  parameter int ROW_SLACK = 10
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -16,16 +20,25 @@ module fv_sched_hp
   input logic       [RDQ_IDX_W-1:0]    rd_issue_idx,
   input logic                          wr_issue,
   input logic       [WRQ_IDX_W-1:0]    wr_issue_idx,
+  input logic                          phy_cmd_valid,
+  input phy_cmd_t                      phy_cmd,
   input logic                          watch_start,
   input logic       [RDQ_IDX_W-1:0]    watch_idx
 );
 
   localparam int WAIT_W = 10;
 
+  logic [WAIT_W-1:0] row_time;
+  logic [WAIT_W-1:0] cas_time;
   logic [WAIT_W-1:0] limit;
+  logic [WAIT_W-1:0] row_limit;
+  logic [WAIT_W-1:0] cas_limit;
 
-  assign limit = WAIT_W'(tim.rc) + WAIT_W'(tim.rfc_pb) + WAIT_W'(tim.rcd) + WAIT_W'(SLACK)
-               + (derate ? (WAIT_W'(tim.d_rc) + WAIT_W'(tim.d_rcd)) : '0);
+  assign row_time  = WAIT_W'(tim.rc) + WAIT_W'(tim.rfc_pb) + (derate ? WAIT_W'(tim.d_rc) : '0);
+  assign cas_time  = WAIT_W'(tim.rcd) + (derate ? WAIT_W'(tim.d_rcd) : '0);
+  assign limit     = row_time + cas_time + WAIT_W'(SLACK);
+  assign row_limit = row_time + WAIT_W'(ROW_SLACK);
+  assign cas_limit = cas_time + WAIT_W'(SLACK - ROW_SLACK);
 
   logic                 watching_q;
   logic [RDQ_IDX_W-1:0] idx_q;
@@ -98,6 +111,74 @@ module fv_sched_hp
     end
   end
 
+  // rows open as the bus shows them, with the command of this cycle applied
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_q;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_q;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_now;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_now;
+
+  always_comb begin
+    open_now = open_q;
+    row_now  = row_q;
+    if (phy_cmd_valid) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (phy_cmd.cs[r] && (phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_ACT)) begin
+            open_now[r][b] = 1'b1;
+            row_now[r][b]  = phy_cmd.row;
+          end
+          if (phy_cmd.cs[r] && (((phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_PRE))
+                                || (phy_cmd.cmd == CMD_PREAB))) begin
+            open_now[r][b] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      row_q  <= '0;
+    end else begin
+      open_q <= open_now;
+      row_q  <= row_now;
+    end
+  end
+
+  // the wait for the row ends when the read's row has been open for three cycles
+  // and the read for two, because the rule masks show an open row two cycles late
+  dram_addr_t           addr;
+  logic                 row_open;
+  logic                 open_1q;
+  logic                 open_2q;
+  logic                 row_phase_q;
+  logic [WAIT_W-1:0]    cas_wait_q;
+
+  assign addr     = start ? rd_entry[watch_idx].addr : rd_entry[idx_q].addr;
+  assign row_open = open_now[addr.rank][addr.bank] && (row_now[addr.rank][addr.bank] == addr.row);
+
+  always_ff @(posedge clk) begin
+    open_1q <= row_open;
+    open_2q <= open_1q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_phase_q <= 1'b0;
+      cas_wait_q  <= '0;
+    end else if (start) begin
+      row_phase_q <= 1'b1;
+      cas_wait_q  <= '0;
+    end else if (watching_q && row_phase_q && (wait_q >= WAIT_W'(1)) && row_open && open_1q
+                 && open_2q && !served) begin
+      row_phase_q <= 1'b0;
+      cas_wait_q  <= WAIT_W'(1);
+    end else if (watching_q && !row_phase_q && (cas_wait_q != '1)) begin
+      cas_wait_q <= cas_wait_q + 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
 
@@ -149,7 +230,15 @@ module fv_sched_hp
         end
       end
 
-      assert (wait_q <= limit);
+      if (PART == 0) begin
+        assert (wait_q <= limit);
+      end
+      if ((PART == 1) && watching_q && row_phase_q) begin
+        assert (wait_q <= row_limit);
+      end
+      if ((PART == 2) && watching_q && !row_phase_q) begin
+        assert (cas_wait_q <= cas_limit);
+      end
     end
   end
 

@@ -13,28 +13,35 @@ for tool in sby yosys yosys-abc yices-smt2; do
 done
 
 # proof sizes: package constants replaced in a copy of the package
-small="NUM_PORTS=2 NUM_BANKS=2 ROW_W=2 COL_W=1 RDQ_DEPTH=4 RDQ_HP_RSV=1 WRQ_DEPTH=2
-       SLOTS=4 SLOTS_HP=1 AXI_DATA_W=16 CHUNK_BYTES=4"
+declare -A sizes
+sizes[small]="NUM_PORTS=2 NUM_BANKS=2 ROW_W=2 COL_W=1 RDQ_DEPTH=4 RDQ_HP_RSV=1 WRQ_DEPTH=2
+              SLOTS=4 SLOTS_HP=1 AXI_DATA_W=16 CHUNK_BYTES=4"
+# the latency proofs keep two read entries, the watched read and one other
+sizes[tiny]="${sizes[small]} RDQ_DEPTH=2"
 
-mkdir -p "$out/pkg"
-cp "$root/rtl/fly_pkg.sv" "$out/pkg/fly_pkg.sv"
-for pair in $small; do
-  name=${pair%=*}
-  value=${pair#*=}
-  if ! grep -q "localparam int $name = [0-9]*;" "$out/pkg/fly_pkg.sv"; then
-    echo "FAIL  package constant $name not found, no proof run"
-    exit 1
-  fi
-  sed -i "s/localparam int $name = [0-9]*;/localparam int $name = $value;/" "$out/pkg/fly_pkg.sv"
+for size in small tiny; do
+  mkdir -p "$out/pkg/$size"
+  cp "$root/rtl/fly_pkg.sv" "$out/pkg/$size/fly_pkg.sv"
+  for pair in ${sizes[$size]}; do
+    name=${pair%=*}
+    value=${pair#*=}
+    if ! grep -q "localparam int $name = [0-9]*;" "$out/pkg/$size/fly_pkg.sv"; then
+      echo "FAIL  package constant $name not found, no proof run"
+      exit 1
+    fi
+    sed -i "s/localparam int $name = [0-9]*;/localparam int $name = $value;/" "$out/pkg/$size/fly_pkg.sv"
+  done
 done
 
-# name, sby file, task, package (small or full), depth text
+# name, sby file, task, package (small, tiny or full)
 proofs=(
   "sched_own       fly_sched.sby    own       small"
   "sched_grant     fly_sched.sby    grant     small"
   "sched_timing    fly_sched.sby    timing    small"
-  "sched_hp        fly_sched.sby    hp        small"
-  "sched_hp_margin fly_sched.sby    hp_margin small"
+  "sched_hp_row        fly_sched.sby    hp_row        tiny"
+  "sched_hp_cas        fly_sched.sby    hp_cas        tiny"
+  "sched_hp_margin_row fly_sched.sby    hp_margin_row tiny"
+  "sched_hp_margin_cas fly_sched.sby    hp_margin_cas tiny"
   "datapath_order  fly_datapath.sby order     small"
   "datapath_data   fly_datapath.sby data      small"
   "seq_progress    fly_seq.sby      progress  small"
@@ -44,7 +51,7 @@ proofs=(
 
 run_one() {
   local name=$1 sby=$2 task=$3 size=$4
-  local pkg="$out/pkg/fly_pkg.sv"
+  local pkg="$out/pkg/$size/fly_pkg.sv"
   if [ "$size" = full ]; then
     pkg="$root/rtl/fly_pkg.sv"
   fi
@@ -76,13 +83,13 @@ for entry in "${proofs[@]}"; do
     bound="depth ${depth:-?}"
   fi
   if [ -f "$dir/PASS" ]; then
-    printf 'PASS  %-16s %-6s %s\n' "$name" "$size" "$bound"
+    printf 'PASS  %-20s %-6s %s\n' "$name" "$size" "$bound"
     grep -q "^formal:$name " "$known" 2>/dev/null && echo "passes but is listed as a known issue: $name"
   elif grep -q "^formal:$name " "$known" 2>/dev/null; then
-    printf 'FAIL  %-16s %-6s %s  known issue (%s)\n' "$name" "$size" "$bound" "$out/$name.log"
+    printf 'FAIL  %-20s %-6s %s  known issue (%s)\n' "$name" "$size" "$bound" "$out/$name.log"
     known_failed=$((known_failed + 1))
   else
-    printf 'FAIL  %-16s %-6s %s  (%s)\n' "$name" "$size" "$bound" "$out/$name.log"
+    printf 'FAIL  %-20s %-6s %s  (%s)\n' "$name" "$size" "$bound" "$out/$name.log"
     failed=$((failed + 1))
   fi
 done

@@ -16,16 +16,67 @@ module fly_sched_hp_sva
   input logic [WRQ_DEPTH-1:0]       wr_valid,
   input wrq_entry_t [WRQ_DEPTH-1:0] wr_entry,
   input logic                       rd_issue,
-  input logic [RDQ_IDX_W-1:0]       rd_issue_idx
+  input logic [RDQ_IDX_W-1:0]       rd_issue_idx,
+  input logic                       phy_cmd_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // only the code, ranks, bank and row of a command are needed
+  input phy_cmd_t                   phy_cmd
+  // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int CNT_W = 12;
 
-  // a row cycle, a per-bank refresh, the activate to read time and 16 cycles
-  logic [CNT_W-1:0] limit;
+  localparam int SLACK = 16;
+  localparam int ROW_SLACK = 10;
 
-  assign limit = CNT_W'(tim.rc) + CNT_W'(tim.rfc_pb) + CNT_W'(tim.rcd) + CNT_W'(16)
-               + (derate ? (CNT_W'(tim.d_rc) + CNT_W'(tim.d_rcd)) : '0);
+  // a row cycle, a per-bank refresh, the activate to read time and 16 cycles, of
+  // which the wait for the row may take the first three and 10 cycles
+  logic [CNT_W-1:0] row_time;
+  logic [CNT_W-1:0] cas_time;
+  logic [CNT_W-1:0] limit;
+  logic [CNT_W-1:0] row_limit;
+  logic [CNT_W-1:0] cas_limit;
+
+  assign row_time  = CNT_W'(tim.rc) + CNT_W'(tim.rfc_pb) + (derate ? CNT_W'(tim.d_rc) : '0);
+  assign cas_time  = CNT_W'(tim.rcd) + (derate ? CNT_W'(tim.d_rcd) : '0);
+  assign limit     = row_time + cas_time + CNT_W'(SLACK);
+  assign row_limit = row_time + CNT_W'(ROW_SLACK);
+  assign cas_limit = cas_time + CNT_W'(SLACK - ROW_SLACK);
+
+  // rows open as the bus shows them, with the command of this cycle applied
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_q;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_q;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_now;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_now;
+
+  always_comb begin
+    open_now = open_q;
+    row_now  = row_q;
+    if (phy_cmd_valid) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (phy_cmd.cs[r] && (phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_ACT)) begin
+            open_now[r][b] = 1'b1;
+            row_now[r][b]  = phy_cmd.row;
+          end
+          if (phy_cmd.cs[r] && (((phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_PRE))
+                                || (phy_cmd.cmd == CMD_PREAB))) begin
+            open_now[r][b] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      row_q  <= '0;
+    end else begin
+      open_q <= open_now;
+      row_q  <= row_now;
+    end
+  end
 
   // the read is measured while it is the only high-priority entry and nothing forces
   // the scheduler elsewhere
@@ -47,6 +98,28 @@ module fly_sched_hp_sva
 
   logic [RDQ_DEPTH-1:0][CNT_W-1:0] wait_q;
   logic [RDQ_DEPTH-1:0]            lost_q;
+  logic [RDQ_DEPTH-1:0]            row_phase_q;
+  logic [RDQ_DEPTH-1:0][CNT_W-1:0] cas_wait_q;
+  logic [RDQ_DEPTH-1:0]            row_open;
+  logic [RDQ_DEPTH-1:0]            open_1q;
+  logic [RDQ_DEPTH-1:0]            open_2q;
+
+  // the wait for the row ends when the read's row has been open for three cycles
+  // and the read for two, because the rule masks show an open row two cycles late
+  always_comb begin
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      logic [RANK_W-1:0] r;
+      logic [BANK_W-1:0] b;
+      r           = rd_entry[i].addr.rank;
+      b           = rd_entry[i].addr.bank;
+      row_open[i] = open_now[r][b] && (row_now[r][b] == rd_entry[i].addr.row);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_1q <= row_open;
+    open_2q <= open_1q;
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RDQ_DEPTH; i++) begin
@@ -55,13 +128,26 @@ module fly_sched_hp_sva
       alone  = hp_rd[i] && ((hp_rd & ~(RDQ_DEPTH'(1) << i)) == '0) && (hp_wr_any == '0);
       served = rd_issue && (rd_issue_idx == RDQ_IDX_W'(i));
       if (!rst_n || !rd_valid[i] || served) begin
-        wait_q[i] <= '0;
-        lost_q[i] <= 1'b0;
+        wait_q[i]      <= '0;
+        lost_q[i]      <= 1'b0;
+        row_phase_q[i] <= 1'b1;
+        cas_wait_q[i]  <= '0;
       end else if (!alone || !calm || rd_entry[i].blocked || lost_q[i]) begin
-        wait_q[i] <= '0;
-        lost_q[i] <= 1'b1;
-      end else if (wait_q[i] != '1) begin
-        wait_q[i] <= wait_q[i] + 1'b1;
+        wait_q[i]      <= '0;
+        lost_q[i]      <= 1'b1;
+        row_phase_q[i] <= 1'b1;
+        cas_wait_q[i]  <= '0;
+      end else begin
+        if (wait_q[i] != '1) begin
+          wait_q[i] <= wait_q[i] + 1'b1;
+        end
+        if (row_phase_q[i] && (wait_q[i] >= CNT_W'(2)) && row_open[i] && open_1q[i] && open_2q[i])
+        begin
+          row_phase_q[i] <= 1'b0;
+          cas_wait_q[i]  <= CNT_W'(1);
+        end else if (!row_phase_q[i] && (cas_wait_q[i] != '1)) begin
+          cas_wait_q[i] <= cas_wait_q[i] + 1'b1;
+        end
       end
     end
   end
@@ -73,6 +159,14 @@ module fly_sched_hp_sva
   for (genvar i = 0; i < RDQ_DEPTH; i++) begin : g_entry
     a_hp_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !check_en) wait_q[i] <= limit);
+
+    a_hp_row :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_en)
+      row_phase_q[i] |-> wait_q[i] <= row_limit);
+
+    a_hp_cas :
+    assert property (@(posedge clk) disable iff (!rst_n || !check_en)
+      !row_phase_q[i] |-> cas_wait_q[i] <= cas_limit);
   end
 
 endmodule

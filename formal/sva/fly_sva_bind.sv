@@ -37,7 +37,9 @@ module fly_sva_bind;
     .wr_valid    (qs.wr_valid),
     .wr_entry    (qs.wr_entry),
     .rd_issue    (qs.rd_issue),
-    .rd_issue_idx(qs.rd_issue_idx)
+    .rd_issue_idx(qs.rd_issue_idx),
+    .phy_cmd_valid(phy_cmd_valid),
+    .phy_cmd     (phy_cmd)
   );
 
   bind fly_datapath fly_datapath_order_sva u_order_sva (
