@@ -106,7 +106,9 @@ Scheduler
 The eligibility stage holds per entry the state of its bank (row hit, closed or conflict) and whether its next
 command meets every timer. The pick stage selects one command per cycle by the fixed priority below, choosing
 the oldest candidate of a class through the queue's age matrix. An entry issued in one cycle is masked in the
-next, because the eligibility stage has not yet seen the issue.
+next, because the eligibility stage has not yet seen the issue. The read and write queues share one candidate
+module (``fly_sched_cand``), instantiated once for each, which applies the masks below to every entry, reduces
+each class to its oldest candidate and returns the entry of the class that the priority takes.
 
 ===== =========================================================================================================
 Order Candidate
@@ -133,6 +135,22 @@ The pick stage also masks candidates by these rules:
 * A PRE waits while unblocked high-priority row hits remain on its bank.
 * A best-effort PRE waits while row hits of the current turn remain on its bank.
 * A forced refresh holds new ACTs and CAS off the banks it needs.
+* An unforced refresh-unit request waits while a high-priority request is queued on its rank.
+
+The rule masks are registered from the eligibility stage, so they show an entry's needs two cycles after the
+queue does. The pick stage covers that window for a high-priority entry with the rules below, in which
+best-effort includes over-age entries outside an age escape:
+
+* In the two cycles after a high-priority ACT or PRE is picked, best-effort ACTs to its rank wait, and in the
+  second of them a PRE to its bank waits. An over-age PRE is exempt during an age escape.
+* While the eligibility stage shows a high-priority CAS on a rank, or in the cycle after a high-priority ACT,
+  best-effort writes and forwards wait, and so do best-effort reads to the other rank. A write would restart
+  tWTR, a forward tCCD and a read on the other rank tRTRS. An unforced MR4 poll waits as well, and so does
+  the idle close of a bank on that rank.
+
+What a high-priority read can still lose is what was picked before these rules saw it: a row opened or
+closed on its bank, a per-bank refresh of its bank, and single restarts of tRRD, tFAW, tCCD, tWTR or tRTRS.
+The bound of the specification allows for these, and the ``sched_hp`` proofs check it at their own size.
 
 Read and write turns count only unblocked entries. A write turn starts when a promoted write is ready, which
 goes ahead of high-priority reads because a high-priority read waits on it, or when no urgent read is ready
