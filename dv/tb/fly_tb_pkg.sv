@@ -310,15 +310,29 @@ package fly_tb_pkg;
       a = beat_addr(beat);
       lo = int'(a % BEAT_BYTES);
       hi = int'(((a >> size) << size) % BEAT_BYTES) + (1 << size) - 1;
+      if (hi >= BEAT_BYTES) hi = BEAT_BYTES - 1;
       lanes = '0;
       for (int i = lo; i <= hi; i++) lanes[i] = 1'b1;
       return lanes;
     endfunction
 
+    function automatic bit wrap_legal();
+      return (len == 1 || len == 3 || len == 7 || len == 15) && addr == aligned_addr();
+    endfunction
+
+    // last byte of the burst, counted without a 4 KB wrap
+    function automatic longint last_byte();
+      longint total;
+      total = longint'(len + 1) << size;
+      if (burst == BURST_FIXED) return longint'(aligned_addr()) + (longint'(1) << size) - 1;
+      if (burst == BURST_WRAP && wrap_legal()) return longint'(addr) / total * total + total - 1;
+      return longint'(aligned_addr()) + total - 1;
+    endfunction
+
     function automatic logic [1:0] expected_resp();
-      // a burst never crosses 4 KB and the capacity is whole MiB, so the first byte decides
-      if (addr >= map_cfg.capacity_bytes) return RESP_DECERR;
-      if (burst == BURST_FIXED) return RESP_SLVERR;
+      if (longint'(addr) >= map_cfg.capacity_bytes || last_byte() >= map_cfg.capacity_bytes) return RESP_DECERR;
+      if (burst == BURST_FIXED || burst == 2'd3 || size > 4) return RESP_SLVERR;
+      if (burst == BURST_WRAP && !wrap_legal()) return RESP_SLVERR;
       return RESP_OKAY;
     endfunction
 

@@ -1,8 +1,527 @@
 // random regression over the modes, data-bus stream
 
+localparam logic [AXI_ADDR_W-1:0] REGRESS_BASE = 34'h0040_0000;
+localparam longint REGRESS_SPAN = 131072;
+
+// mode of the run
+int regress_sp;
+int regress_byte;
+int regress_ranks;
+int regress_per_bank;
+
+// stimulus processes
+bit regress_running;
+bit regress_be_pause;
+bit regress_hp_pause;
+bit regress_hp_busy;
+int regress_hp_port;
+int regress_max_open;
+
+// a switch or a self-refresh request in progress, and a count of them that a probe compares
+bit regress_disturbed;
+int regress_disturb_count;
+
+// high-priority probes against the bound of the set point they ran at
+longint hp_alone[NUM_SP];
+longint hp_worst[NUM_SP];
+int     hp_probes[NUM_SP];
+int     hp_excluded;
+int     hp_misses;
+string  hp_miss_log[$];
+
+// event counts for the summary
+int regress_switches;
+int regress_aborts;
+int regress_sr_requests;
+int regress_reg_count;
+int regress_pauses;
+
+function automatic longint regress_slack(int sp);
+  return longint'(tim_bank[sp].rc) + longint'(tim_bank[sp].rfc_pb) + 16;
+endfunction
+
+// mode from plusargs, else from the seed
+task automatic regress_mode();
+  if (!$value$plusargs("SP=%d", regress_sp)) regress_sp = $urandom_range(0, NUM_SP - 1);
+  if (!$value$plusargs("BYTE=%d", regress_byte)) regress_byte = $urandom_range(0, 1);
+  if (!$value$plusargs("RANKS=%d", regress_ranks)) regress_ranks = $urandom_range(1, 2);
+  if (!$value$plusargs("PERBANK=%d", regress_per_bank)) regress_per_bank = $urandom_range(0, 1);
+  $display("regress mode: set point %0d, %s, %0d rank%s, %s refresh", regress_sp, regress_byte ? "byte mode" : "x16",
+           regress_ranks, regress_ranks == 2 ? "s" : "", regress_per_bank ? "per-bank" : "all-bank");
+
+  reg_write(REG_DEV, {19'd0, 5'd16, 5'd0, 1'(regress_per_bank), 1'(regress_byte), 1'(regress_ranks == 2)});
+  dev_cfg.byte_mode = 1'(regress_byte);
+  dev_cfg.ref_per_bank = 1'(regress_per_bank);
+  if (regress_ranks == 2) begin
+    // rank on address bit 15, so the traffic region spans both ranks
+    reg_write(REG_CAPACITY, 32'h0000_1000);
+    reg_write(REG_MAP1, {2'd0, 5'd16, 5'd15, 5'd14, 5'd13, 5'd12, 5'd11});
+    reg_write(REG_MAP2, {2'd0, 5'd22, 5'd21, 5'd20, 5'd19, 5'd18, 5'd17});
+    reg_write(REG_MAP3, {2'd0, 5'd28, 5'd27, 5'd26, 5'd25, 5'd24, 5'd23});
+    reg_write(REG_MAP4, {7'd0, 5'd0, 5'd10, 5'd9, 5'd8, 5'd7});
+  end
+endtask
+
+// one chunk-aligned read of a chunk that was written, kept inside its 4 KB page
+function automatic logic [AXI_ADDR_W-1:0] regress_chunk_addr(int len);
+  longint bytes;
+  longint page;
+  bytes = longint'(len + 1) * BEAT_BYTES;
+  page = longint'($urandom % (REGRESS_SPAN / 4096)) * 4096;
+  return REGRESS_BASE + AXI_ADDR_W'(page + ($urandom % (4096 - bytes + 1)) / CHUNK_BYTES * CHUNK_BYTES);
+endfunction
+
+// the best of three lone one-chunk reads to precharged banks at the active set point
+task automatic regress_unloaded();
+  fly_tb_txn t;
+  longint best;
+  best = 100000;
+  for (int n = 0; n < 3; n++) begin
+    repeat (300) @(posedge clk);
+    t = make(0, 0, REGRESS_BASE + AXI_ADDR_W'(n * 8192 + 2048), 1, 4, BURST_INCR, 15, 15);
+    send(t);
+    wait_txn(t);
+    if (t.done && t.done_cycle - t.accept_cycle < best) best = t.done_cycle - t.accept_cycle;
+  end
+  hp_alone[active_sp] = best;
+  $display("set point %0d: unloaded high-priority read of one chunk %0d cycles, bound %0d", active_sp, best,
+           best + regress_slack(active_sp));
+endtask
+
+// full 2 KB writes over the traffic region
+task automatic regress_prefill();
+  for (longint a = 0; a < REGRESS_SPAN; a += 2048) begin
+    send(make(int'((a / 2048) % NUM_PORTS), 1, REGRESS_BASE + AXI_ADDR_W'(a), 127));
+  end
+  wait_done();
+endtask
+
+// a best-effort burst of any kind, one in twenty an error burst
+function automatic fly_tb_txn regress_be_txn();
+  fly_tb_txn t;
+  int kind;
+  t = random_txn($urandom_range(NUM_PORTS - 1), $urandom_range(1), REGRESS_BASE, REGRESS_SPAN,
+                 ($urandom_range(7) == 0) ? 127 : 15);
+  t.qos = 4'($urandom_range(0, 7));
+  if (!t.write) t.id = AXI_ID_W'($urandom_range(0, 11));
+  if ($urandom_range(19) == 0) begin
+    kind = $urandom_range(0, 4);
+    case (kind)
+      0: t.burst = BURST_FIXED;
+      1: t.burst = 2'd3;
+      2: t.size = $urandom_range(5, 7);
+      3: begin
+        t.burst = BURST_WRAP;
+        t.len = 2;
+      end
+      default: t.addr += AXI_ADDR_W'(map_cfg.capacity_bytes);
+    endcase
+    if (t.write) t.fill(2);
+  end
+  return t;
+endfunction
+
+// R, B and W pacing per port; the probe port takes R at once so that the probes measure the controller
+function automatic void regress_pacing();
+  int choices[4] = '{100, 80, 50, 20};
+  regress_hp_port = $urandom_range(NUM_PORTS - 1);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    rready_pct[p] = (p == regress_hp_port) ? 100 : choices[$urandom_range(3)];
+    bready_pct[p] = choices[$urandom_range(3)];
+    wvalid_pct[p] = choices[$urandom_range(3)];
+  end
+  regress_max_open = $urandom_range(8, 64);
+endfunction
+
+// best-effort stream of count transactions
+task automatic regress_be_stream(input int count);
+  for (int n = 0; n < count; n++) begin
+    while (regress_be_pause) @(posedge clk);
+    send(regress_be_txn());
+    while (sent - completed() >= regress_max_open) @(posedge clk);
+  end
+endtask
+
+// srx within the window of a probe, or early enough that its owed refresh can reach the probe
+function automatic bit regress_near_srx(fly_tb_txn t, int sp);
+  longint reach;
+  reach = longint'(tim_bank[sp].xsr) + 8 * longint'(tim_bank[sp].pbr2pbr) + longint'(tim_bank[sp].rfc_ab) +
+          longint'(tim_bank[sp].rfc_pb);
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    if (srx_cycle[ch] >= 0 && srx_cycle[ch] + reach >= t.accept_cycle && srx_cycle[ch] <= t.done_cycle) return 1;
+  end
+  return 0;
+endfunction
+
+// one high-priority read at a time: mostly one-chunk probes that are measured, some of any kind
+task automatic regress_hp_stream();
+  fly_tb_txn t;
+  bit probe;
+  int sp;
+  int disturb_count;
+  bit eligible;
+  longint latency;
+  longint bound;
+  while (regress_running) begin
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    if (regress_hp_pause || !regress_running) continue;
+    regress_hp_busy = 1;
+    probe = $urandom_range(4) != 0;
+    if (probe) begin
+      t = make(regress_hp_port, 0, regress_chunk_addr(1), 1, 4, BURST_INCR, $urandom_range(12, 15), 15);
+    end else begin
+      t = random_txn(regress_hp_port, 0, REGRESS_BASE, REGRESS_SPAN, 31);
+      t.id = AXI_ID_W'($urandom_range(12, 15));
+      t.qos = 4'd15;
+      t.lock = 0;
+      if ($urandom_range(9) == 0) t.burst = BURST_FIXED;
+    end
+    sp = active_sp;
+    disturb_count = regress_disturb_count;
+    eligible = !regress_disturbed;
+    send(t);
+    wait_txn(t, 40000);
+    regress_hp_busy = 0;
+    if (!probe || !t.done) continue;
+    if (!eligible || regress_disturb_count != disturb_count || regress_near_srx(t, sp)) begin
+      hp_excluded++;
+      continue;
+    end
+    latency = t.done_cycle - t.accept_cycle;
+    bound = hp_alone[sp] + regress_slack(sp);
+    hp_probes[sp]++;
+    if (latency > hp_worst[sp]) hp_worst[sp] = latency;
+    if (latency > bound) begin
+      hp_misses++;
+      hp_miss_log.push_back($sformatf("%s accepted at %0d: %0d cycles at set point %0d, bound %0d", t.describe(),
+                                      t.accept_cycle, latency, sp, bound));
+    end
+  end
+endtask
+
+// a legal value for a register written under traffic; QOS_THR stays above the best-effort classes
+function automatic logic [31:0] regress_reg_value(logic [APB_ADDR_W-1:0] addr);
+  int wr_hi;
+  case (addr)
+    REG_SCHED0: begin
+      wr_hi = $urandom_range(2, 15);
+      return {3'd0, 5'($urandom_range(1, wr_hi - 1)), 3'd0, 5'(wr_hi), 6'd0, 10'($urandom_range(32, 1023))};
+    end
+    REG_SCHED1: return {12'd0, 4'($urandom_range(8, 15)), 6'd0, 10'($urandom_range(0, 1023))};
+    REG_REF: begin
+      return {16'($urandom_range(3) == 0 ? 0 : $urandom_range(4, 32)), 8'd0, 4'($urandom_range(0, 6)),
+              4'($urandom_range(1, 8))};
+    end
+    REG_PWR: begin
+      return {16'($urandom_range(3) == 0 ? $urandom_range(4, 32) : 0), 6'd0,
+              10'($urandom_range(1) == 0 ? 0 : $urandom_range(8, 200))};
+    end
+    default: return 32'($urandom_range(0, 31));
+  endcase
+endfunction
+
+// allowed writes read back, refused ones answer PSLVERR and change nothing
+task automatic regress_reg_writes();
+  logic [APB_ADDR_W-1:0] allowed[$] = '{REG_SCHED0, REG_SCHED1, REG_REF, REG_PWR, REG_IRQ_ENABLE};
+  logic [TBANK_WORDS-1:0][31:0] words;
+  logic [APB_ADDR_W-1:0] addr;
+  logic [31:0] value;
+  int sp;
+  int w;
+  repeat ($urandom_range(1, 4)) begin
+    case ($urandom_range(0, 3))
+      0, 1: begin
+        addr = allowed[$urandom_range(0, allowed.size() - 1)];
+        value = regress_reg_value(addr);
+        reg_write(addr, value);
+        reg_check(addr, value);
+      end
+      2: begin
+        w = $urandom_range(0, TBANK_WORDS - 1);
+        words = tbank_words(tim_bank[active_sp]);
+        reg_write_expect(REG_TBANK0 + APB_ADDR_W'(active_sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), ~words[w], 1);
+        reg_check(REG_TBANK0 + APB_ADDR_W'(active_sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), words[w]);
+      end
+      default: begin
+        sp = (active_sp + $urandom_range(1, NUM_SP - 1)) % NUM_SP;
+        w = $urandom_range(0, TBANK_WORDS - 1);
+        words = tbank_words(tim_bank[sp]);
+        reg_write_expect(REG_TBANK0 + APB_ADDR_W'(sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), 32'h0101_0101, 1);
+        reg_check(REG_TBANK0 + APB_ADDR_W'(sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), words[w]);
+      end
+    endcase
+    regress_reg_count++;
+  end
+endtask
+
+// a switch to another set point, from the port or the register; a rank in self-refresh makes the script abort
+task automatic regress_switch();
+  longint duration;
+  bit abort;
+  int sp;
+  sp = (active_sp + $urandom_range(1, NUM_SP - 1)) % NUM_SP;
+  regress_disturbed = 1;
+  regress_disturb_count++;
+  switch_to(sp, duration, abort, 1'($urandom_range(1)));
+  regress_switches++;
+  if (abort) regress_aborts++;
+  check_active_sp(active_sp);
+  if (hp_alone[active_sp] == 0) tb_error($sformatf("set point %0d has no unloaded latency", active_sp));
+  regress_disturb_count++;
+  regress_disturbed = 0;
+endtask
+
+// self-refresh by request with traffic going on; probes wait because a held rank stops their reads
+task automatic regress_self_refresh();
+  logic [31:0] mask;
+  regress_hp_pause = 1;
+  while (regress_hp_busy) @(posedge clk);
+  regress_disturbed = 1;
+  regress_disturb_count++;
+  mask = (regress_ranks == 2) ? 32'($urandom_range(1, 3)) : 32'h1;
+  reg_write(REG_PWR_CTRL, mask);
+  repeat ($urandom_range(200, 2000)) @(posedge clk);
+  reg_write(REG_PWR_CTRL, 32'h0);
+  regress_sr_requests++;
+  repeat (1000) @(posedge clk);
+  regress_disturb_count++;
+  regress_disturbed = 0;
+  regress_hp_pause = 0;
+endtask
+
+// events one at a time until the stream ends
+task automatic regress_events(input bit with_events);
+  while (regress_running) begin
+    repeat ($urandom_range(300, 1500)) @(posedge clk);
+    if (!regress_running) break;
+    case (with_events ? $urandom_range(0, 9) : 9)
+      0, 1: regress_switch();
+      2: regress_self_refresh();
+      3, 4: regress_reg_writes();
+      5: begin
+        // an idle gap, for power-down and idle self-refresh
+        regress_be_pause = 1;
+        regress_pauses++;
+        repeat ($urandom_range(200, 2000)) @(posedge clk);
+        regress_be_pause = 0;
+      end
+      default: begin
+        // a probe in flight keeps its port's R pacing
+        regress_hp_pause = 1;
+        while (regress_hp_busy) @(posedge clk);
+        regress_pacing();
+        regress_hp_pause = 0;
+      end
+    endcase
+  end
+endtask
+
+// the random regression
+task automatic test_regress();
+  int count;
+  int events;
+  int order[$];
+  int mr4_interval;
+  if (!$value$plusargs("COUNT=%d", count)) count = 2000;
+  if (!$value$plusargs("EVENTS=%d", events)) events = 1;
+  if (!$test$plusargs("WATCHDOG")) watchdog_cycles = 200 * longint'(count) + 400000;
+  regress_mode();
+  bring_up(0);
+  reg_write(REG_IRQ_ENABLE, 32'h1f);
+  reg_write(REG_CTRL, 32'h1);
+  regress_prefill();
+
+  // unloaded latency at every set point, the home set point last
+  for (int sp = 0; sp < NUM_SP; sp++) if (sp != regress_sp) order.push_back(sp);
+  order.push_back(regress_sp);
+  foreach (order[i]) begin
+    longint duration;
+    bit abort;
+    if (order[i] != active_sp) begin
+      switch_to(order[i], duration, abort);
+      if (abort) tb_error($sformatf("idle switch to set point %0d aborted", order[i]));
+    end
+    regress_unloaded();
+  end
+  check_active_sp(regress_sp);
+
+  // mr4 polling from here on, the register writes below change its interval
+  if (!$value$plusargs("MR4=%d", mr4_interval)) mr4_interval = 8;
+  reg_write(REG_REF, {16'(mr4_interval), 16'h0028});
+  regress_pacing();
+  regress_running = 1;
+  fork
+    regress_hp_stream();
+    regress_events(1'(events));
+  join_none
+  regress_be_stream(count);
+  regress_running = 0;
+  regress_be_pause = 0;
+  while (regress_disturbed || regress_hp_busy) @(posedge clk);
+  wait_done(40000);
+  reg_write(REG_PWR_CTRL, 32'h0);
+
+  // the controller ends as it should
+  begin
+    logic [31:0] status;
+    reg_read(REG_STATUS, status);
+    if (status[3]) tb_error($sformatf("sequencer halted: STATUS %h", status));
+    if (int'(status[1:0]) != active_sp) tb_error($sformatf("STATUS.ACTIVE_SP %0d, expected %0d", status[1:0], active_sp));
+    reg_read(REG_IRQ_STATUS, status);
+    if (status[IRQ_SEQ_FAULT]) tb_error("SEQ_FAULT raised");
+    if (status[IRQ_FC_ABORT] && regress_aborts == 0) tb_error("FC_ABORT raised with no aborted switch");
+  end
+  $display("regress: %0d transactions, %0d switches (%0d aborted), %0d self-refresh requests, %0d register writes, %0d idle gaps",
+           completed(), regress_switches, regress_aborts, regress_sr_requests, regress_reg_count, regress_pauses);
+  $display("regress: %0d bytes checked, %0d high-priority probes excluded by a switch or self-refresh", 
+           ref_model.bytes_checked, hp_excluded);
+  if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
+
+  // high-priority bound per set point; the specification states it for per-bank refresh
+  for (int sp = 0; sp < NUM_SP; sp++) begin
+    if (hp_probes[sp] == 0) continue;
+    $display("set point %0d: %0d probes, worst %0d cycles", sp, hp_probes[sp], hp_worst[sp]);
+    if (regress_per_bank) begin
+      figure($sformatf("regress_hp_latency_sp%0d", sp), hp_worst[sp], hp_alone[sp] + regress_slack(sp));
+    end else begin
+      $display("FIGURE regress_hp_latency_sp%0d_all_bank %0d %0d %s", sp, hp_worst[sp],
+               hp_alone[sp] + regress_slack(sp), hp_worst[sp] <= hp_alone[sp] + regress_slack(sp) ? "PASS" : "FAIL");
+    end
+  end
+  foreach (hp_miss_log[i]) $display("high-priority bound missed: %s", hp_miss_log[i]);
+endtask
+
+// data-bus use on a stream of 2 KB sequential reads
+
+bit     stream_on;
+longint stream_first[NUM_CH];
+longint stream_last[NUM_CH];
+longint stream_data[NUM_CH][$];
+longint stream_ref_start[NUM_CH][$];
+longint stream_ref_end[NUM_CH][$];
+
+always @(posedge clk) begin
+  if (stream_on && rst_n) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tb_top.phy_rddata_valid[ch]) begin
+        if (stream_first[ch] < 0) stream_first[ch] = cycle;
+        stream_last[ch] = cycle;
+        stream_data[ch].push_back(cycle);
+      end
+      if (tb_top.phy_cmd_valid[ch] && tb_top.phy_cmd[ch] inside {CMD_REFAB, CMD_REFPB}) begin
+        stream_ref_start[ch].push_back(cycle);
+        stream_ref_end[ch].push_back(cycle + longint'(tb_top.phy_cmd[ch] == CMD_REFAB ? tim_bank[active_sp].rfc_ab :
+                                                                                         tim_bank[active_sp].rfc_pb));
+      end
+    end
+  end
+end
+
+function automatic string stream_pct(longint busy, longint span);
+  return $sformatf("%0d.%0d", busy * 100 / span, (busy * 1000 / span) % 10);
+endfunction
+
+task automatic stream_figure(input string name, input longint busy, input longint span);
+  bit pass;
+  pass = span > 0 && busy * 100 >= 85 * span;
+  $display("FIGURE %s %0d 85 %s", name, span > 0 ? busy * 100 / span : 0, pass ? "PASS" : "FAIL");
+  if (!pass) tb_error($sformatf("%s: %0d data cycles in %0d, below 85 %%", name, busy, span));
+endtask
+
+task automatic test_bandwidth_stream();
+  int reads_per_port;
+  logic [AXI_ADDR_W-1:0] base[NUM_PORTS];
+  longint busy_all;
+  longint span_all;
+  longint busy_in_all;
+  longint span_in_all;
+  logic [31:0] q_status;
+  if (!$value$plusargs("READS=%d", reads_per_port)) reads_per_port = 64;
+  if (!$test$plusargs("WATCHDOG")) watchdog_cycles = 4000 * longint'(reads_per_port) + 100000;
+  bring_up();
+  set_pacing(100, 100, 100);
+
+  // each port streams through its own region, two banks and a few rows apart from the next port
+  for (int p = 0; p < NUM_PORTS; p++) base[p] = 34'h0100_0000 + AXI_ADDR_W'(p) * 34'h0010_2000;
+  for (int n = 0; n < reads_per_port; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) send(make(p, 1, base[p] + AXI_ADDR_W'(n * 2048), 127, 4, BURST_INCR, n % 4));
+  end
+  wait_done(200000);
+
+  // the writes drain before the stream starts, so that no write turn falls in the window
+  do begin
+    repeat (200) @(posedge clk);
+    reg_read(REG_Q_STATUS, q_status);
+  end while (q_status != 0);
+
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    stream_first[ch] = -1;
+    stream_last[ch] = -1;
+    stream_data[ch].delete();
+    stream_ref_start[ch].delete();
+    stream_ref_end[ch].delete();
+  end
+  stream_on = 1;
+  for (int n = 0; n < reads_per_port; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) send(make(p, 0, base[p] + AXI_ADDR_W'(n * 2048), 127, 4, BURST_INCR, n % 4));
+  end
+  wait_done(200000);
+  stream_on = 0;
+
+  busy_all = 0;
+  span_all = 0;
+  busy_in_all = 0;
+  span_in_all = 0;
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    bit blocked[longint];
+    longint span_in;
+    longint busy_in;
+    longint span;
+    longint busy;
+    int refreshes;
+    if (stream_first[ch] < 0) begin
+      tb_error($sformatf("ch%0d: no read data in the stream", ch));
+      continue;
+    end
+
+    // cycles under the tRFC of a refresh, inside the window
+    refreshes = 0;
+    foreach (stream_ref_start[ch][i]) begin
+      if (stream_ref_start[ch][i] > stream_last[ch] || stream_ref_end[ch][i] <= stream_first[ch]) continue;
+      refreshes++;
+      for (longint c = stream_ref_start[ch][i]; c < stream_ref_end[ch][i]; c++) begin
+        if (c >= stream_first[ch] && c <= stream_last[ch]) blocked[c] = 1;
+      end
+    end
+    span_in = stream_last[ch] - stream_first[ch] + 1;
+    busy_in = stream_data[ch].size();
+    span = span_in - blocked.num();
+    busy = 0;
+    foreach (stream_data[ch][i]) if (!blocked.exists(stream_data[ch][i])) busy++;
+    $display("ch%0d: window %0d to %0d, %0d cycles, %0d refreshes covering %0d, %0d data cycles (%0d outside refresh)",
+             ch, stream_first[ch], stream_last[ch], span_in, refreshes, blocked.num(), busy_in, busy);
+    $display("ch%0d: data-bus use %s %% with refresh taken out, %s %% with it left in", ch, stream_pct(busy, span),
+             stream_pct(busy_in, span_in));
+    stream_figure($sformatf("data_bus_stream_ch%0d_pct", ch), busy, span);
+    $display("FIGURE data_bus_stream_ch%0d_refresh_in_pct %0d 85 %s", ch, busy_in * 100 / span_in,
+             busy_in * 100 >= 85 * span_in ? "PASS" : "FAIL");
+    busy_all += busy;
+    span_all += span;
+    busy_in_all += busy_in;
+    span_in_all += span_in;
+  end
+  if (span_all > 0) begin
+    stream_figure("data_bus_stream_pct", busy_all, span_all);
+    $display("FIGURE data_bus_stream_refresh_in_pct %0d 85 %s", busy_in_all * 100 / span_in_all,
+             busy_in_all * 100 >= 85 * span_in_all ? "PASS" : "FAIL");
+  end
+endtask
+
 task automatic run_test_regress(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "regress": test_regress();
+    "bandwidth_stream": test_bandwidth_stream();
     default: found = 1'b0;
   endcase
 endtask
