@@ -69,11 +69,88 @@ high-priority read latency                       AR handshake to last R beat, ag
 frequency switch blackout                        QUIESCE request to the first traffic         script + 64
                                                  command after RELEASE
 data-bus use                                     2 KB sequential reads from all three ports,  85 %
-                                                 data cycles over cycles, refresh excluded
+                                                 data cycles over the window, refresh
+                                                 excluded (see `Data-bus use`_)
 ================================================ ============================================ =============
 
 Each measured figure is printed by its test as ``FIGURE name value limit PASS|FAIL``, and the README gives it
 with the make target that measured it.
+
+Data-bus use
+------------
+
+The test ``bandwidth_stream`` measures the data bus on 2 KB sequential reads at set point 0 in the reset modes
+(x16, one rank, all-bank refresh). Each port streams through a 128 KB region of its own, which is first
+written with full 2 KB bursts. The regions start two banks and 32 rows apart, so the ports work on
+different banks at any time. The stream starts once ``Q_STATUS`` shows the write queues empty, so no write
+turn falls in it. Each port is then given all of its reads at once (64 by default, ``+READS``) and takes R
+without delay, so it keeps 32 reads outstanding and the queues stay full.
+
+The window of a channel runs from the first to the last cycle of the stream in which ``phy_rddata_valid`` of
+that channel is high. Every REFab or REFpb issued on the channel blocks the cycles from its issue to the end of
+its tRFCab or tRFCpb, and the blocked cycles inside the window are counted once each. Data-bus use is the
+number of read-data cycles outside the blocked cycles over the window less the blocked cycles. It is printed
+for each channel (``data_bus_stream_ch0_pct``, ``data_bus_stream_ch1_pct``) and for both together
+(``data_bus_stream_pct``), and each must reach 85 %. The same three figures with the blocked cycles left in are
+printed with ``_refresh_in`` in their names for comparison and do not decide the test.
+
+Note that a stream of 64 reads per port lasts about six refresh intervals, and the scheduler postpones
+refresh under load, so most of its refresh falls after the window. The figures with refresh left in are
+therefore higher than on a long stream. The second row of the test, with 256 reads per port, runs long enough
+to pay postponed refresh inside the window.
+
+The older test ``bandwidth`` counts the cycles between the first and the last read data of a shorter run and
+is kept as it is.
+
+Random regression
+-----------------
+
+The test ``regress`` runs one mode combination per run: the home set point (0, 1 or 2), x16 or byte-mode dies,
+one or two ranks, and all-bank or per-bank refresh. The plusargs ``+SP``, ``+BYTE``, ``+RANKS`` and
+``+PERBANK`` choose the combination, and the seed chooses whatever they leave open. With two ranks the rank is
+taken from address bit 15. After initialization the test writes a 128 KB region with 2 KB bursts, measures the
+unloaded latency of a one-chunk high-priority read at every set point, switches to the home set point and
+turns on MR4 polling every 128 cycles.
+
+Three processes then run together until ``+COUNT`` best-effort transactions (2,000 by default) have been
+sent:
+
+* Best-effort traffic from all three ports: reads and writes of every burst kind, size and alignment, up to
+  16 beats long and one in eight up to 128, with QoS below 8 and read IDs 0 to 11. One burst in twenty is an
+  error burst (FIXED, the reserved burst type, a size above 16 bytes, a WRAP of three beats or an address
+  above the capacity).
+* High-priority reads from one port, one at a time, with QoS 15 and IDs 12 to 15. Four in five are
+  one-chunk probes, and the others are bursts of any kind, one in ten of them FIXED.
+* Events, one every 300 to 1,500 cycles: a switch to another set point from the request port or from
+  ``SEQ_CTRL.FC_REQ``, a self-refresh request held for 200 to 2,000 cycles with traffic queued, register
+  writes under traffic, an idle gap of 200 to 2,000 cycles for power-down and idle self-refresh, or new
+  pacing.
+
+The register writes go to ``SCHED0``, ``SCHED1`` (``QOS_THR`` from 8 to 15, so the classes above stay as they
+are), ``REF``, ``PWR`` and ``IRQ_ENABLE`` and are read back. Writes to the active timing bank and to an inactive
+bank without ``CFG_HOLD`` must get PSLVERR and leave the bank unchanged. The pacing sets the R, B and W valid or
+ready rate of each port to 100, 80, 50 or 20 % and the limit of outstanding transactions to 8 to 64. The port
+of the high-priority reads always takes R at once, and the pacing changes only while no high-priority read is
+in flight, because a slow R on its own port would count against the controller.
+
+The reference model checks every response and every read byte, the timing monitor and the device models check
+every command, and the high-priority bound checker runs (``+HP_BOUND``). At the end the sequencer must not be
+halted, the active set point must be the expected one and SEQ_FAULT must be clear. REF_OVERDUE is not checked,
+because a write that lowers ``POSTPONE_MAX`` below the debt raises it as specified.
+
+Each probe is compared against the bound of the set point at which it was accepted, its unloaded latency plus
+tRC, tRFCpb and 16 cycles of that set point's bank, and the worst probe per set point is printed as
+``regress_hp_latency_spN``. A probe is left out when a switch or a self-refresh request overlaps it, or when an
+SRX falls before its end and less than tXSR, eight times tpbR2pbR, tRFCab and tRFCpb before its start, because
+the specification excludes these cases. A self-refresh request waits until no probe is in flight, and no probe
+is sent until 1,000 cycles after the request is cleared, because a rank held in self-refresh stops its reads.
+The figure is a check in per-bank refresh mode, for which the bound is specified. In all-bank mode it is
+printed with ``_all_bank`` in its name and does not decide the test.
+
+Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each. ``make regress`` runs
+seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, each with the combination its seed picks, and prints
+one line with the number of seeds that passed and the seeds that failed. Its logs are in
+``build/regress``. MR4 rate changes, PHY and controller updates and resets are left to their directed tests.
 
 Cover points
 ------------
