@@ -184,10 +184,11 @@ module fly_axi_fe_ar
         ent_valid[free_idx] <= 1'b0;
       end
 
+      // the one-hot pick marks the taken entry without an encode and decode on the way
+      ent_taken <= ent_taken | (cand_pick[LANE_BE] & {AR_ENTRIES{take[LANE_BE]}})
+          | (cand_pick[LANE_HP] & {AR_ENTRIES{take[LANE_HP]}});
+
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (take[l]) begin
-          ent_taken[cand_idx[l]] <= 1'b1;
-        end
         if (old_done[l] && link_at[done_idx[l]]) begin
           ent_split_ok[next_at[done_idx[l]]] <= 1'b1;
         end

@@ -1,6 +1,7 @@
 module fly_axi_fe_beat
   import fly_pkg::*;
 #(
+  parameter int STEPS = 1,
   localparam int PAGE_W = 12
 ) (
   input  logic [PAGE_W-1:0] low,
@@ -13,7 +14,7 @@ module fly_axi_fe_beat
   logic [PAGE_W-1:0] stepped;
 
   assign size_mask = ~({PAGE_W{1'b1}} << size);
-  assign stepped   = (low & ~size_mask) + (PAGE_W'(1) << size);
+  assign stepped   = (low & ~size_mask) + (PAGE_W'(STEPS) << size);
   assign next_low  = (low & ~wrap_mask) | (stepped & wrap_mask);
 
 endmodule

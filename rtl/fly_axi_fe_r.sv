@@ -451,8 +451,10 @@ module fly_axi_fe_r
     .next_low (entry_second)
   );
 
-  fly_axi_fe_beat u_entry_third (
-    .low      (entry_second),
+  fly_axi_fe_beat #(
+    .STEPS(2)
+  ) u_entry_third (
+    .low      (ar_low),
     .size     (ar_size),
     .wrap_mask(ar_wrap_mask),
     .next_low (entry_third)

@@ -67,10 +67,12 @@ module fly_axi_fe_wr
   logic                                        next_in_table;
   logic                                        next_arriving;
 
-  logic       [PAGE_NUM_W-1:0]                 next_page;
-  logic       [    PAGE_W-1:0]                 next_low;
-  logic       [      CH_W-1:0]                 map_ch;
-  dram_addr_t                                  map_daddr;
+  logic                                        load;
+  logic       [AXI_ADDR_W-1:0]                 load_addr;
+  logic       [      CH_W-1:0]                 load_ch;
+  dram_addr_t                                  load_daddr;
+  logic       [      CH_W-1:0]                 step_ch;
+  dram_addr_t                                  step_daddr;
   logic       [      CH_W-1:0]                 beat_ch;
   dram_addr_t                                  beat_daddr;
   logic       [    PAGE_W-1:0]                 step_low;
@@ -80,20 +82,38 @@ module fly_axi_fe_wr
   assign aw_ready = !ent_valid[aw_tail];
   assign aw_fire  = aw_valid && aw_ready;
 
-  // the next beat is mapped a cycle ahead, so the w handshake and the queues see the chunk from flops
+  // The next beat is mapped a cycle ahead, both as the next beat of this burst and as the first
+  // of the next burst, so the w handshake and the queues see the chunk from flops and the late
+  // handshake only picks one.
+  assign load = (w_fire && step_last && (next_in_table || next_arriving)) || (!burst_active && aw_fire);
+  assign load_addr = (burst_active && next_in_table) ? ent_addr[w_next] : aw_addr;
+
   /* verilator lint_off PINCONNECTEMPTY */
-  fly_addr_map u_map (
+  fly_addr_map u_load_map (
     .map         (map),
-    .addr        ({next_page, next_low}),
-    .ch          (map_ch),
-    .daddr       (map_daddr),
+    .addr        (load_addr),
+    .ch          (load_ch),
+    .daddr       (load_daddr),
+    .out_of_range()
+  );
+
+  fly_addr_map u_step_map (
+    .map         (map),
+    .addr        ({burst_page, step_low}),
+    .ch          (step_ch),
+    .daddr       (step_daddr),
     .out_of_range()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
-    beat_ch    <= map_ch;
-    beat_daddr <= map_daddr;
+    if (load) begin
+      beat_ch    <= load_ch;
+      beat_daddr <= load_daddr;
+    end else if (w_fire) begin
+      beat_ch    <= step_ch;
+      beat_daddr <= step_daddr;
+    end
   end
 
   fly_axi_fe_beat u_step (
@@ -140,37 +160,23 @@ module fly_axi_fe_wr
     end
   end
 
-  always_comb begin
-    next_page = burst_page;
-    next_low  = burst_low;
-    if (w_fire && step_last && next_in_table) begin
-      next_page = ent_addr[w_next][AXI_ADDR_W-1:PAGE_W];
-      next_low  = ent_addr[w_next][PAGE_W-1:0];
-    end else if ((w_fire && step_last && next_arriving) || (!burst_active && aw_fire)) begin
-      next_page = aw_addr[AXI_ADDR_W-1:PAGE_W];
-      next_low  = aw_addr[PAGE_W-1:0];
-    end else if (w_fire) begin
-      next_low = step_low;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    burst_page <= next_page;
-    burst_low  <= next_low;
-  end
-
   always_ff @(posedge clk) begin
     if (w_fire && step_last && next_in_table) begin
+      burst_page <= ent_addr[w_next][AXI_ADDR_W-1:PAGE_W];
+      burst_low <= ent_addr[w_next][PAGE_W-1:0];
       burst_left <= ent_len[w_next];
       burst_size <= ent_size[w_next];
       burst_wrap_mask <= ent_wrap_mask[w_next];
       burst_err <= (ent_resp[w_next] != 2'b00);
     end else if ((w_fire && step_last && next_arriving) || (!burst_active && aw_fire)) begin
+      burst_page <= aw_addr[AXI_ADDR_W-1:PAGE_W];
+      burst_low <= aw_addr[PAGE_W-1:0];
       burst_left <= aw_len;
       burst_size <= aw_size;
       burst_wrap_mask <= aw_wrap_mask;
       burst_err <= (aw_resp != 2'b00);
     end else if (w_fire) begin
+      burst_low  <= step_low;
       burst_left <= burst_left - 1'b1;
     end
   end
