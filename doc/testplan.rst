@@ -133,10 +133,12 @@ ready rate of each port to 100, 80, 50 or 20 % and the limit of outstanding tran
 of the high-priority reads always takes R at once, and the pacing changes only while no high-priority read is
 in flight, because a slow R on its own port would count against the controller.
 
-The reference model checks every response and every read byte, the timing monitor and the device models check
-every command, and the high-priority bound checker runs (``+HP_BOUND``). At the end the sequencer must not be
-halted, the active set point must be the expected one and SEQ_FAULT must be clear. REF_OVERDUE is not checked,
-because a write that lowers ``POSTPONE_MAX`` below the debt raises it as specified.
+The reference model checks every response and every read byte, and the timing monitor and the device models
+check every command. The high-priority bound checker runs (``+HP_BOUND``) in per-bank refresh mode, for which
+the bound is specified. It is left off in all-bank mode, where a high-priority read can wait for tRFCab. At
+the end the sequencer must not be halted, the active set point must be the expected one and SEQ_FAULT must be
+clear. REF_OVERDUE is not checked, because a write that lowers ``POSTPONE_MAX`` below the debt raises it as
+specified.
 
 Each probe is compared against the bound of the set point at which it was accepted, its unloaded latency plus
 tRC, tRFCpb and 16 cycles of that set point's bank, and the worst probe per set point is printed as
@@ -148,8 +150,9 @@ The figure is a check in per-bank refresh mode, for which the bound is specified
 printed with ``_all_bank`` in its name and does not decide the test.
 
 Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each. ``make regress`` runs
-seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, each with the combination its seed picks, and prints
-one line with the number of seeds that passed and the seeds that failed. Its logs are in
+seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that
+passed and the seeds that failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or
+nine seeds. Its logs are in
 ``build/regress``. MR4 rate changes, PHY and controller updates and resets are left to their directed tests.
 
 Cover points
