@@ -50,5 +50,19 @@ model:
 mutants:
 	SIM_CMD="$(SIM_CMD)" BUILD="$(BUILD)" JOBS="$(JOBS)" bash dv/mutants/run_mutants.sh
 
+# random regression outside CI: seed n runs mode combination n mod 24, with the high-priority bound checker in
+# per-bank refresh mode, for which the bound is specified
+SEEDS ?= 200
+.PHONY: regress
+regress:
+	@mkdir -p $(BUILD)/regress
+	@seq 1 $(SEEDS) | xargs -P $(JOBS) -I '{}' sh -c 'n={}; log=$(BUILD)/regress/seed_$$n.log; \
+	  pb=$$((n / 12 % 2)); hp=; [ $$pb = 1 ] && hp=+HP_BOUND; \
+	  timeout 1800 $(SIM_CMD) -f dv/tb/tb.f --top tb_top --seed $$n +TEST=regress +SP=$$((n % 3)) \
+	    +BYTE=$$((n / 3 % 2)) +RANKS=$$((n / 6 % 2 + 1)) +PERBANK=$$pb $$hp > $$log 2>&1 \
+	  && grep -q "TEST regress PASSED" $$log && echo "PASS $$n" || echo "FAIL $$n"' | sort -k 2 -n > $(BUILD)/regress/results.txt
+	@echo "regress: $$(grep -c '^PASS' $(BUILD)/regress/results.txt) of $(SEEDS) seeds passed, failed:$$(awk '/^FAIL/ {printf " %s", $$2; n++} END {if (!n) printf " none"}' $(BUILD)/regress/results.txt)"
+	@! grep -q '^FAIL' $(BUILD)/regress/results.txt
+
 clean:
 	rm -rf $(BUILD)
