@@ -65,7 +65,9 @@ module fly_refresh_arb
     endcase
   end
 
-  assign hold = valid_q && forced_q && !stale;
+  // A forced poll is not held, so that a forced refresh of any rank can take its place
+  // while the scheduler waits for a slot on the data bus for the MRR.
+  assign hold = valid_q && forced_q && !stale && (cmd_q != CMD_MRR);
 
   // The request stays off for two cycles after an acknowledge, so the broadcast of the
   // issued command has reached the rank state before the next candidate is taken. The

@@ -86,7 +86,7 @@ module fly_refresh_chk
 
   a_forced_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid && req_forced && !req_ack && !power_moved
+    req_valid && req_forced && (req_cmd != CMD_MRR) && !req_ack && !power_moved
     |=> (req_valid && req_forced && $stable(
       req_cmd
   ) && $stable(
