@@ -179,44 +179,6 @@ task automatic test_seq_illegal_cas();
   end
 endtask
 
-// bring-up after a reset in mid-switch, where the initialization script must first bring the phy to set point 0
-localparam int INIT_PRELUDE = 'h3e0;
-
-task automatic bring_up_from_any_sp();
-  logic [TBANK_WORDS-1:0][31:0] words;
-  logic [31:0] prelude[$];
-  bit has_handshake;
-
-  // an image whose initialization script has its own handshake is run as it is
-  void'(read_image(image_file));
-  has_handshake = 0;
-  for (int i = 0; i < 8; i++) if (image[entry_init+i][31:28] == OP_PHY) has_handshake = 1;
-  if (has_handshake) begin
-    bring_up();
-    return;
-  end
-  $display("the initialization script has no PHY handshake, so a prelude brings the PHY to set point 0");
-  load_image(image_file);
-  prelude = '{uc_word(OP_QUIESCE), {4'(OP_PHY), 2'(PHY_FREQ), 2'd0, 14'd0, 10'(INIT_PRELUDE + 4)},
-              {4'(OP_BR), 4'(COND_ALWAYS), 14'd0, 10'(entry_init + 1)}, uc_word(OP_END, 1)};
-  reg_write(REG_UC_ADDR, 32'(INIT_PRELUDE));
-  foreach (prelude[i]) reg_write(REG_UC_DATA, prelude[i]);
-  for (int sp = 1; sp < NUM_SP; sp++) begin
-    words = tbank_words(profile(sp));
-    for (int w = 0; w < TBANK_WORDS; w++) begin
-      reg_write(REG_TBANK0 + APB_ADDR_W'(sp) * REG_TBANK_STEP + APB_ADDR_W'(4 * w), words[w]);
-    end
-    tim_bank[sp] = profile(sp);
-  end
-  reg_write(REG_SEQ_START, 32'(INIT_PRELUDE));
-  reg_write(REG_SEQ_ENTRY01, {6'd0, 10'(entry_fc[1]), 6'd0, 10'(entry_fc[0])});
-  reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(entry_fc[2])});
-  reg_write(REG_CTRL, 32'h0);
-  reg_write(REG_SEQ_CTRL, 32'h1);
-  wait_seq_idle();
-  reg_write(REG_CTRL, 32'h1);
-endtask
-
 // count of one command on both channels
 function automatic int cmds_of(cmd_e kind);
   return cmd_count[0][kind] + cmd_count[1][kind];
@@ -356,7 +318,8 @@ task automatic reset_at_stage(input reset_stage_e stage);
       end
     join_none
   end
-  bring_up_from_any_sp();
+  // the initialization script brings the phy to set point 0 from wherever the reset left it
+  bring_up();
   check_active_sp(0);
   if (stage inside {RST_PHYUPD_ACK, RST_PHYUPD_PENDING}) begin
     limit = cycle + 5000;
