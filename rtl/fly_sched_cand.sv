@@ -138,10 +138,11 @@ module fly_sched_cand
   end
 
   // each class reduced to its oldest entry
-  function automatic logic [DEPTH-1:0] oldest(input logic [DEPTH-1:0] mask);
+  function automatic logic [DEPTH-1:0] oldest(input logic [DEPTH-1:0] mask,
+                                                input logic [DEPTH-1:0][DEPTH-1:0] age);
     logic [DEPTH-1:0] win;
     for (int i = 0; i < DEPTH; i++) begin
-      win[i] = mask[i] && ((mask & older[i]) == '0);
+      win[i] = mask[i] && ((mask & age[i]) == '0);
     end
     return win;
   endfunction
@@ -151,10 +152,10 @@ module fly_sched_cand
   logic [DEPTH-1:0] hit_win;
   logic [DEPTH-1:0] row_win;
 
-  assign hp_win  = oldest(cand & hp);
-  assign old_win = oldest(cand & old);
-  assign hit_win = oldest(cand & (cas | fwd));
-  assign row_win = oldest(cand & (act | pre));
+  assign hp_win  = oldest(cand & hp, older);
+  assign old_win = oldest(cand & old, older);
+  assign hit_win = oldest(cand & (cas | fwd), older);
+  assign row_win = oldest(cand & (act | pre), older);
 
   assign hp_any  = |(cand & hp);
   assign old_any = |(cand & old);
