@@ -182,6 +182,8 @@ module fly_axi_fe_lane
     end
   end
 
+  // An idle lane loads the burst being accepted whether or not it takes it, as the registers
+  // are not read while the lane stays idle. This keeps the late AR decision to one select.
   always_ff @(posedge clk) begin
     if (take) begin
       split_idx <= cand_idx;
@@ -191,7 +193,7 @@ module fly_axi_fe_lane
       split_left <= table_len;
       split_size <= table_size;
       split_wrap_mask <= table_wrap_mask;
-    end else if (take_new) begin
+    end else if (lane_idle) begin
       split_idx <= new_idx;
       split_id <= new_id;
       split_page <= new_addr[AXI_ADDR_W-1:PAGE_W];

@@ -82,7 +82,6 @@ module fly_cmd_queue_rd
         old_q[i]      <= 1'b0;
         dep_q[i]      <= '0;
         fwd_q[i]      <= '0;
-        older_q[i]    <= '0;
       end else if (ins_hot[i]) begin
         valid_q[i]    <= 1'b1;
         class_hp_q[i] <= ins_hp;
@@ -90,7 +89,6 @@ module fly_cmd_queue_rd
         old_q[i]      <= 1'b0;
         dep_q[i]      <= ins_dep & ~wr_issue_hot;
         fwd_q[i]      <= ins_fwd & ~wr_issue_hot;
-        older_q[i]    <= valid_q;
       end else if (issued[i]) begin
         valid_q[i]    <= 1'b0;
         promoted_q[i] <= 1'b0;
@@ -103,9 +101,17 @@ module fly_cmd_queue_rd
         promoted_q[i] <= valid_q[i] & promote[i];
         old_q[i]      <= valid_q[i] & (old_q[i] | (age >= age_cap));
         dep_q[i]      <= dep_q[i] & ~wr_issue_hot;
-        if (ins_valid) begin
-          older_q[i][ins_idx] <= 1'b0;
-        end
+      end
+    end
+
+    // age row, apart from the issue so that the late issue strobe does not reach it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_q[i] <= '0;
+      end else if (ins_hot[i]) begin
+        older_q[i] <= valid_q;
+      end else if (ins_valid) begin
+        older_q[i][ins_idx] <= 1'b0;
       end
     end
 
