@@ -69,7 +69,8 @@ def read_exclusions(path):
             if not reason:
                 sys.exit(f"{path}:{number}: exclusion without a reason")
             exclusions.append({"where": f"{path}:{number}", "file": words[0], "lines": expand_lines(words[1]),
-                               "bin": bin_name, "used": False, "reached": False})
+                               "spec": words[1], "bin": bin_name, "reason": " ".join(reason), "used": False,
+                               "reached": False})
     return exclusions
 
 
@@ -190,6 +191,9 @@ def main():
     print(f"{'total':40} {total_lines_hit:5}/{total_lines:<5} {line_pct:5.1f}% {total_branches_hit:5}/{total_branches:<5}"
           f" {branch_pct:5.1f}%")
     print(f"excluded with a reason: {len(dropped_lines)} lines, {dropped_branches} branches")
+    for entry in exclusions:
+        where = f"{entry['file']}:{entry['spec']}" + (f" bin {entry['bin']}" if entry["bin"] else "")
+        print(f"  {where}: {entry['reason']}")
     if not total_lines:
         print("coverage: no line of the shipped rtl in the data")
         failed = True

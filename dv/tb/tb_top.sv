@@ -283,10 +283,13 @@ module tb_top;
     phy_rst_n <= 1;
   end
 
-  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_lat
-    assign sp_wrlat[sp] = profile(sp).wrlat;
-    assign sp_rddata_en[sp] = profile(sp).rddata_en;
-    assign sp_rdlat[sp] = profile(sp).rdlat;
+  // the phy follows the latencies the test has programmed, where 0 acts as 1
+  always_comb begin
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      sp_wrlat[sp] = tim_bank[sp].wrlat == 0 ? 8'd1 : tim_bank[sp].wrlat;
+      sp_rddata_en[sp] = tim_bank[sp].rddata_en == 0 ? 8'd1 : tim_bank[sp].rddata_en;
+      sp_rdlat[sp] = tim_bank[sp].rdlat;
+    end
   end
 
   always_comb clk_sp = int'(phy_clock_sp);
@@ -456,38 +459,60 @@ module tb_top;
   );
 
   fly_tb_cover u_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .awid         (s_axi_awid),
-    .awlen        (s_axi_awlen),
-    .awsize       (s_axi_awsize),
-    .awburst      (s_axi_awburst),
-    .awvalid      (s_axi_awvalid),
-    .awready      (s_axi_awready),
-    .arid         (s_axi_arid),
-    .arlen        (s_axi_arlen),
-    .arsize       (s_axi_arsize),
-    .arburst      (s_axi_arburst),
-    .arqos        (s_axi_arqos),
-    .arvalid      (s_axi_arvalid),
-    .arready      (s_axi_arready),
-    .bresp        (s_axi_bresp),
-    .bvalid       (s_axi_bvalid),
-    .bready       (s_axi_bready),
-    .rresp        (s_axi_rresp),
-    .rvalid       (s_axi_rvalid),
-    .rready       (s_axi_rready),
-    .phy_cmd_valid(phy_cmd_valid),
-    .phy_cmd      (phy_cmd),
-    .phy_cs       (phy_cs),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .fc_rsp_valid (fc_rsp_valid),
-    .fc_rsp_abort (fc_rsp_abort),
-    .clock_sp     (phy_clock_sp)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .awid             (s_axi_awid),
+    .awaddr           (s_axi_awaddr),
+    .awlen            (s_axi_awlen),
+    .awsize           (s_axi_awsize),
+    .awburst          (s_axi_awburst),
+    .awvalid          (s_axi_awvalid),
+    .awready          (s_axi_awready),
+    .wstrb            (s_axi_wstrb),
+    .wvalid           (s_axi_wvalid),
+    .wready           (s_axi_wready),
+    .bvalid           (s_axi_bvalid),
+    .bready           (s_axi_bready),
+    .arid             (s_axi_arid),
+    .araddr           (s_axi_araddr),
+    .arlen            (s_axi_arlen),
+    .arsize           (s_axi_arsize),
+    .arburst          (s_axi_arburst),
+    .arqos            (s_axi_arqos),
+    .arvalid          (s_axi_arvalid),
+    .arready          (s_axi_arready),
+    .rid              (s_axi_rid),
+    .rresp            (s_axi_rresp),
+    .rvalid           (s_axi_rvalid),
+    .rready           (s_axi_rready),
+    .phy_cmd_valid    (phy_cmd_valid),
+    .phy_cmd          (phy_cmd),
+    .phy_cs           (phy_cs),
+    .phy_bank         (phy_bank),
+    .phy_row          (phy_row),
+    .phy_col          (phy_col),
+    .phy_ma           (phy_ma),
+    .phy_op           (phy_op),
+    .phy_rddata_valid (phy_rddata_valid),
+    .phy_rddata       (phy_rddata),
+    .phy_init_start   (phy_init_start),
+    .phy_init_complete(phy_init_complete),
+    .phy_phyupd_req   (phy_phyupd_req),
+    .phy_phyupd_ack   (phy_phyupd_ack),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .fc_req_valid     (fc_req_valid),
+    .fc_req_ready     (fc_req_ready),
+    .fc_req_sp        (fc_req_sp),
+    .fc_rsp_valid     (fc_rsp_valid),
+    .fc_rsp_abort     (fc_rsp_abort),
+    .clock_sp         (phy_clock_sp)
   );
 
   fly_tb_test u_test (
@@ -510,8 +535,6 @@ module tb_top;
     .fc_rsp_abort     (fc_rsp_abort),
     .fc_rsp_fault     (fc_rsp_fault),
     .irq              (irq),
-    .phy_cmd_valid    (phy_cmd_valid),
-    .phy_cmd          (phy_cmd),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
