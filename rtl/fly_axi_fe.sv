@@ -96,6 +96,11 @@ module fly_axi_fe
   logic [ NUM_LANES-1:0][            SLOT_W-1:0]             form_slot;
   logic [ NUM_LANES-1:0]                                     form_half;
   logic [ NUM_LANES-1:0]                                     done;
+  logic [ NUM_LANES-1:0]                                     listed;
+  logic [ NUM_LANES-1:0][          AXI_ID_W-1:0]             listed_id;
+  logic [ NUM_LANES-1:0][              CH_W-1:0]             listed_ch;
+  logic [ NUM_LANES-1:0][            SLOT_W-1:0]             listed_slot;
+  logic [ NUM_LANES-1:0]                                     listed_half;
   logic [ NUM_LANES-1:0][          AR_IDX_W-1:0]             done_idx;
   logic [ NUM_LANES-1:0][            NUM_CH-1:0]             slot_ok;
   logic [ NUM_LANES-1:0][            NUM_CH-1:0][SLOT_W-1:0] slot_idx;
@@ -278,6 +283,23 @@ module fly_axi_fe
     .release_slot (rret.release_slot)
   );
 
+  // The r lists learn of a chunk a cycle after it forms, which keeps them off the AR decision.
+  // Its data cannot return before its queue entry has issued, several cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed <= '0;
+    end else begin
+      listed <= form;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    listed_id   <= form_id;
+    listed_ch   <= form_ch;
+    listed_slot <= form_slot;
+    listed_half <= form_half;
+  end
+
   for (genvar e = 0; e < AR_ENTRIES; e++) begin : g_ent
     assign ent_chunk[e] = ent_addr[e][PAGE_W-1:CHUNK_OFS_W];
   end
@@ -297,11 +319,11 @@ module fly_axi_fe
     .ent_wrap_mask(ent_wrap_mask),
     .ent_hp       (ent_hp),
     .ent_resp     (ent_resp),
-    .form         (form),
-    .form_id      (form_id),
-    .form_ch      (form_ch),
-    .form_slot    (form_slot),
-    .form_half    (form_half),
+    .form         (listed),
+    .form_id      (listed_id),
+    .form_ch      (listed_ch),
+    .form_slot    (listed_slot),
+    .form_half    (listed_half),
     .half_valid   (rret.half_valid),
     .rd_ch        (rret.rd_ch),
     .rd_slot      (rret.rd_slot),
