@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$(mkdir -p "${BUILD:-$root/build}/pnr" && cd "${BUILD:-$root/build}/pnr" && pwd)
+threads=${PNR_THREADS:-4}
+
+for tool in gatesyn laypnr yosys klayout; do
+  command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+[ -f "${FLOW_HOME:-}/Makefile" ] || { echo "FLOW_HOME does not hold the flow"; exit 1; }
+
+# synthesis at the layout's sizes, with the stages that eqcheck reads
+bash "$root/syn/pnr/sizes.sh" "$build/src"
+mkdir -p "$build/synth"
+rm -rf "$build/synth/stages"
+cd "$root"
+eval "synth=($SYNTH)"
+if ! "${synth[@]}" --top fly_top --sdc syn/fly_top.sdc --stages "$build/synth/stages" \
+    --stat "$build/synth/cells.txt" -o "$build/synth/fly_top.v" \
+    -f "$build/src/fly_top.f" > "$build/synth/synth.log" 2>&1; then
+  tail -n 40 "$build/synth/synth.log"
+  exit 1
+fi
+grep -E "FLOW-040|FLOW-046" "$build/synth/synth.log" | sort -u
+
+# place and route, each run from the netlist
+rm -rf "$build/flow"
+mkdir -p "$build/flow"
+cd "$build/flow"
+if ! make -f "$FLOW_HOME/Makefile" FLOW_HOME="$FLOW_HOME" \
+    DESIGN_CONFIG="$root/syn/pnr/config.mk" WORK_HOME="$build/flow" \
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$threads" PRE_CTS_TCL="$root/tools/pnr_align.tcl" \
+    POST_DETAIL_ROUTE_TCL="$root/tools/pnr_wiring.tcl" \
+    LAYOUT_NETLIST="$build/synth/fly_top.v" ${PNR_TARGET:-finish} > "$build/flow.log" 2>&1; then
+  tail -n 40 "$build/flow.log"
+  exit 1
+fi
+
+# figures, then the routed netlist against the rtl at the same sizes
+status=0
+python3 "$root/syn/pnr/report.py" "$build/flow" || status=1
+bash "$root/tools/eqcheck.sh" "$build/flow/results/asap7/fly_top/base/6_final.v" \
+  "$build/synth/stages" "$build/src/fly_top.f" "$build/eqcheck" || status=1
+exit $status
