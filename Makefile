@@ -37,6 +37,17 @@ synth:
 	  -o $(BUILD)/synth/fly_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth/synth.log
 
+.PHONY: pnr eqcheck gls
+
+pnr:
+	$(PNR_CMD)
+
+eqcheck:
+	$(EQCHECK_CMD)
+
+gls:
+	$(GLS_CMD)
+
 formal:
 	BUILD="$(BUILD)" FORMAL_JOBS=5 bash formal/run.sh
 
