@@ -1678,6 +1678,8 @@ module fly_tb_cover
       phy_phyupd_req_q <= 0;
       apb_cycles = 0;
     end else begin
+      ar_blocks.delete();
+      aw_blocks.delete();
 
       // axi requests
       for (int p = 0; p < NUM_PORTS; p++) begin
