@@ -243,6 +243,10 @@ request withdrawn by a reset, so the PHY inputs are sampled in reset as well, an
 sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low.
 
 The registers take APB read data at the end of the setup phase into a register that drives ``prdata`` and is
-cleared after the access phase. The read multiplexer is then timed from ``paddr`` to that register, not from
-``paddr`` to the port. A ``UC_DATA`` read keeps its wait state for the microcode RAM, whose output goes to
-``prdata`` in the second access cycle.
+cleared after the access phase. The address decode and the write rules are registered in the same cycle, and
+the access phase uses them for ``pslverr`` and for the write enables. The read multiplexer and the decode are
+then timed from ``paddr`` to registers, not from ``paddr`` to the port. A ``UC_DATA`` read keeps its wait
+state for the microcode RAM, whose output goes to ``prdata`` in the second access cycle. A write that passed
+its rule in the setup cycle is safe in the access cycle. ``CFG_HOLD`` stops dispatch, so an idle sequencer
+stays idle and no swap can make an inactive bank active, and a swap in a running script can only turn the
+written active bank into an inactive one.

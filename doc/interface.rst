@@ -115,8 +115,10 @@ word). An access whose ``paddr[1:0]`` is not zero gets PSLVERR. ``pready`` is hi
 of every access except a read of ``UC_DATA``, which takes one wait state: ``pready`` is low in its first access
 cycle and high in its second. A refused ``UC_DATA`` read takes the wait state too and gets PSLVERR in its second
 access cycle. A read of any other register returns the value that the register held in the setup cycle
-(``psel`` high, ``penable`` low), because the read data is registered at the end of that cycle. ``prdata`` is
-zero in every cycle except the completing cycle of a read that gets no PSLVERR.
+(``psel`` high, ``penable`` low), because the read data is registered at the end of that cycle. Whether an
+access gets PSLVERR, and whether a write meets the write rules of `Registers`_, is also decided with the state
+of the setup cycle. ``prdata`` is zero in every cycle except the completing cycle of a read that gets no
+PSLVERR.
 
 Frequency-change request port and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

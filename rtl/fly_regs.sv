@@ -52,6 +52,9 @@ module fly_regs
   logic                                             uc_read_first;
   logic                                             uc_wait_q;
   logic                                             uc_read_ok_q;
+  logic                                             setup;
+  logic                                             uc_sel_q;
+  logic                                             setup_error_q;
   logic                                             done;
   logic                                             wr;
   logic                                             rd_data_phase;
@@ -140,10 +143,11 @@ module fly_regs
 
   // access decode
   // a UC_DATA read waits one cycle for the microcode ram
+  assign setup         = psel && !penable;
   assign access        = psel && penable;
   assign uc_data_sel   = (paddr == REG_UC_DATA);
-  assign uc_read_first = access && !pwrite && uc_data_sel && !uc_wait_q;
-  assign rd_data_phase = access && !pwrite && uc_data_sel && uc_wait_q;
+  assign uc_read_first = access && !pwrite && uc_sel_q && !uc_wait_q;
+  assign rd_data_phase = access && !pwrite && uc_sel_q && uc_wait_q;
   assign done          = access && !uc_read_first && rst_n;
   assign wr            = done && pwrite && !error;
   assign uc_allowed    = cfg_hold_q && seq.idle;
@@ -177,9 +181,18 @@ module fly_regs
     end
   end
 
-  assign refused = tbank_refused || (uc_data_sel && pwrite && !uc_allowed) ||
-                   (rd_data_phase && !uc_read_ok_q);
-  assign error = unmapped || (pwrite && read_only) || refused;
+  // the address decode and the write rules are settled in the setup cycle, which keeps them off pslverr
+  // they are taken in reset too, so an access phase in the first cycle after reset finds its decode
+  assign refused = (tbank_sel && tbank_refused) || (uc_data_sel && pwrite && !uc_allowed);
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      uc_sel_q      <= uc_data_sel;
+      setup_error_q <= unmapped || (pwrite && read_only) || refused;
+    end
+  end
+
+  assign error = setup_error_q || (rd_data_phase && !uc_read_ok_q);
 
   // uc read wait state
   always_ff @(posedge clk) begin
@@ -242,16 +255,10 @@ module fly_regs
 
   // read data is taken at the end of the setup phase, so the mux stays off the port paths, and it is cleared
   // after the access phase, which always follows
-  assign setup_read = psel && !penable && !pwrite && !uc_data_sel;
+  assign setup_read = setup && !pwrite && !uc_data_sel;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_q <= '0;
-    end else if (setup_read && !unmapped) begin
-      rdata_q <= read_data;
-    end else begin
-      rdata_q <= '0;
-    end
+    rdata_q <= (setup_read && !unmapped) ? read_data : '0;
   end
 
   assign prdata  = (rdata_q | (uc_read_ok_q ? seq.uc_rdata : '0)) & {APB_DATA_W{rst_n}};
@@ -422,7 +429,7 @@ module fly_regs
   fly_regs_tim u_tim (
     .clk       (clk),
     .rst_n     (rst_n),
-    .access    (done && tbank_sel && (paddr[1:0] == 2'b00)),
+    .access    (wr && tbank_sel),
     .write     (pwrite),
     .bank      (tbank_index),
     .word      (tbank_word),

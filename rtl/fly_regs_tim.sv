@@ -4,7 +4,7 @@ module fly_regs_tim
   input logic clk,
   input logic rst_n,
 
-  // register access, decoded by the caller
+  // register write, decoded and checked against the write rules by the caller
   input  logic                  access,
   input  logic                  write,
   input  logic [      SP_W-1:0] bank,
@@ -128,7 +128,7 @@ module fly_regs_tim
   assign word_ok = (int'(word) < TBANK_WORDS);
   assign mapped  = bank_ok && word_ok;
   assign allowed = (bank == active_q) ? !traffic_en : (cfg_hold && seq_idle);
-  assign refused = access && mapped && write && !allowed;
+  assign refused = mapped && write && !allowed;
 
   // bank muxes, written out so no index passes the third bank
   always_comb begin
@@ -156,7 +156,7 @@ module fly_regs_tim
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         bank_q[b] <= TIM_RESET;
-      end else if (access && write && mapped && allowed && (int'(bank) == b)) begin
+      end else if (access && write && mapped && (int'(bank) == b)) begin
         bank_q[b] <= write_word(bank_q[b], word, wdata);
       end
     end
