@@ -55,6 +55,7 @@ module fly_tb_cover
   input logic [SP_W-1:0]                      fc_req_sp,
   input logic                                 fc_rsp_valid,
   input logic                                 fc_rsp_abort,
+  input logic                                 fc_rsp_fault,
   input logic [SP_W-1:0]                      clock_sp
 );
 
@@ -167,7 +168,8 @@ module fly_tb_cover
     FC_SP3,
     FC_DONE,
     FC_END_ABORT,
-    FC_FAULT
+    FC_FAULT_RELEASE,
+    FC_FAULT_KEEP
   } fc_case_e;
 
   typedef enum int {
@@ -428,7 +430,8 @@ module fly_tb_cover
       bins sp3 = {FC_SP3};
       bins done = {FC_DONE};
       bins end_abort = {FC_END_ABORT};
-      bins fault = {FC_FAULT};
+      bins fault_release = {FC_FAULT_RELEASE};
+      bins fault_keep = {FC_FAULT_KEEP};
     }
   endgroup
 
@@ -438,7 +441,8 @@ module fly_tb_cover
       bins sp3 = {FC_SP3};
       bins done = {FC_DONE};
       bins end_abort = {FC_END_ABORT};
-      bins fault = {FC_FAULT};
+      bins fault_release = {FC_FAULT_RELEASE};
+      bins fault_keep = {FC_FAULT_KEEP};
     }
   endgroup
 
@@ -969,6 +973,8 @@ module fly_tb_cover
   longint      debt_read_cycle[RANK_SLOTS];
   bit          debt_read_valid[RANK_SLOTS];
   int          units_since_read[RANK_SLOTS];
+  int          saturated_units[RANK_SLOTS];
+  longint      saturated_cycles[RANK_SLOTS];
   bit          derate_seen[NUM_CH];
   logic [7:0]  mr4_last[RANK_SLOTS][2];
   bit          mr4_valid[RANK_SLOTS][2];
@@ -1495,12 +1501,7 @@ module fly_tb_cover
     case (a)
       REG_UC_DATA: uc_addr++;
       REG_STATUS: begin
-        if (d[3] && (!status_halted || started_since)) begin
-          halted_at(int'(d[25:16]));
-
-          // a fault that keeps the buses answers nothing, so its request is dropped here
-          if (d[4] && fc_pending.size() > 0) void'(fc_pending.pop_front());
-        end
+        if (d[3] && (!status_halted || started_since)) halted_at(int'(d[25:16]));
         if (d[3] && d[4] && int'(d[1:0]) != switch_origin) hit_switch_fail(SW_FAULT_AFTER_SWAP);
         if (!d[3] && !d[2]) running_at(int'(d[25:16]));
         if (d[2] && !d[3] && phyupd_dropped && !phyupd_acked) begin
@@ -1508,7 +1509,7 @@ module fly_tb_cover
           phyupd_dropped = 0;
         end
         if (d[3] && fc_abort_src >= 0) begin
-          fc_case(fc_abort_src, FC_FAULT);
+          fc_case(fc_abort_src, d[4] ? FC_FAULT_KEEP : FC_FAULT_RELEASE);
           fc_abort_src = -1;
         end
         status_halted = d[3];
@@ -1529,9 +1530,16 @@ module fly_tb_cover
             debt = int'($signed(d[4*s+:4]));
             if (postpone_max() <= 7 ? debt == postpone_max() : debt == 7) hit_refresh(REF_POSTPONE_LIMIT);
             if (debt < 0) hit_refresh(REF_PULL_IN);
-            if (debt == -8 && debt_read_valid[s] && debt_read[s] == -8 && units_since_read[s] >= 2 &&
-                cycle - debt_read_cycle[s] < interval(clock_sp) / 4) begin
-              hit_refresh_pb(PB_DEBT_BELOW_8);
+            // refreshes beyond the expiries that a window can hold prove a debt below the -8 that is read
+            if (debt == -8 && debt_read_valid[s] && debt_read[s] == -8) begin
+              saturated_units[s] += units_since_read[s];
+              saturated_cycles[s] += cycle - debt_read_cycle[s];
+              if (longint'(saturated_units[s]) > saturated_cycles[s] / (interval(clock_sp) / 4 + 1) + 1) begin
+                hit_refresh_pb(PB_DEBT_BELOW_8);
+              end
+            end else begin
+              saturated_units[s] = 0;
+              saturated_cycles[s] = 0;
             end
             debt_read[s] = debt;
             debt_read_cycle[s] = cycle;
@@ -1555,10 +1563,6 @@ module fly_tb_cover
           end
         end
         if (d[IRQ_REF_OVERDUE] && postpone_max() >= 7) hit_refresh_pb(PB_DEBT_ABOVE_7);
-        if (fc_abort_src >= 0) begin
-          fc_case(fc_abort_src, d[IRQ_SEQ_FAULT] ? FC_FAULT : FC_END_ABORT);
-          fc_abort_src = -1;
-        end
       end
       default: ;
     endcase
@@ -1624,6 +1628,8 @@ module fly_tb_cover
       traffic_last[s] = NEVER;
       debt_read_valid[s] = 0;
       units_since_read[s] = 0;
+      saturated_units[s] = 0;
+      saturated_cycles[s] = 0;
       sr_request_debt[s] = 0;
       mr4_valid[s] = '{0, 0};
     end
@@ -1813,9 +1819,12 @@ module fly_tb_cover
           pair = request.origin * 4 + request.target;
           switch_cov.sample();
           tally("switch_cov", pair);
-        end else begin
-          fc_abort_src = request.src;
+        end else if (!fc_rsp_fault) begin
+          fc_case(request.src, FC_END_ABORT);
           if (init_withdrawn) hit_switch_fail(SW_TIMEOUT_ABORT);
+        end else begin
+          // whether the fault kept the buses is read from the next STATUS
+          fc_abort_src = request.src;
         end
         init_withdrawn = 0;
       end

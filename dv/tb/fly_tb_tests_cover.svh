@@ -57,6 +57,10 @@ task automatic cov_write_bank0(input timing_t t);
   logic [TBANK_WORDS-1:0][31:0] words;
   logic [31:0] ctrl;
   wait_done();
+
+  // queued writes issue and idle rows close first, because the scheduler's timing assertions restart with no
+  // open row when the active bank changes
+  repeat (300) @(posedge clk);
   reg_read(REG_CTRL, ctrl);
   reg_write(REG_CTRL, ctrl & ~32'h1);
   words = tbank_words(t);
@@ -246,6 +250,7 @@ endtask
 
 // two ranks in byte mode: every command on both channels and ranks, and each timing field at its limit
 task automatic test_cover_timing_byte();
+  timing_t slow;
   logic [31:0] script[$];
   logic [31:0] status;
   longint duration;
@@ -309,27 +314,56 @@ task automatic test_cover_timing_byte();
   repeat (500) @(posedge clk);
   background_stop();
   if (cmd_count[0][CMD_SRE] == 0 || cmd_count[0][CMD_PDE] == 0) tb_error("no SRE or PDE seen");
+
+  // fields that the scheduler and scripts otherwise never wait for, made long enough to hold the command back
+  slow = profile(0);
+  slow.ras = 8'd40;
+  slow.rc = 8'd60;
+  slow.rtp = 8'd35;
+  slow.wtp = 8'd45;
+  slow.pbr2act = 8'd30;
+  slow.xp = 8'd24;
+  slow.cke = 8'd24;
+  slow.mrw = 8'd24;
+  cov_write_bank0(slow);
+  for (int n = 0; n < 16; n++) send(make(n % NUM_PORTS, n % 2, 34'h0040_0000 + AXI_ADDR_W'(n << 16), 1));
+  wait_done();
+  script = '{uc_word(OP_QUIESCE),
+             cov_cmd(CMD_PREAB),
+             cov_cmd(CMD_MRW, 3, 3, 0, 0, 12, 'h4d),
+             cov_cmd(CMD_MRW, 3, 3, 0, 0, 12, 'h4d),
+             cov_cmd(CMD_PDE),
+             cov_cmd(CMD_PDX),
+             cov_cmd(CMD_MRW, 3, 3, 0, 0, 12, 'h4d),
+             cov_cmd(CMD_REFPB, 3, 1, 0, 0),
+             cov_cmd(CMD_ACT, 3, 1, 0, 1),
+             cov_cmd(CMD_PRE, 3, 1, 0, 1),
+             cov_cmd(CMD_ACT, 3, 1, 0, 1),
+             cov_cmd(CMD_PREAB),
+             uc_word(OP_RELEASE),
+             COV_END};
+  cov_load(entry + 'h20, script);
+  cov_start(entry + 'h20);
+  wait_seq_idle(20000);
+  cov_write_bank0(profile(0));
 endtask
 
-// the latency fields at their limits, each with writes and reads checked
-task automatic test_cover_latency();
+// the latency fields at their limits, with writes and reads checked
+task automatic test_cover_latency(input int rddata_en, input int wrlat);
   timing_t t;
-  int settings[3][2] = '{'{26, 5}, '{0, 0}, '{1, 1}};
   bring_up();
   prefill(34'h0060_0000, 4096);
-  foreach (settings[i]) begin
-    t = profile(0);
-    t.rddata_en = 8'(settings[i][0]);
-    t.wrlat = 8'(settings[i][1]);
-    cov_write_bank0(t);
-    for (int n = 0; n < 8; n++) begin
-      send(make(n % NUM_PORTS, 1, 34'h0060_0000 + AXI_ADDR_W'(n * 256 + i * 32), 1));
-      send(make((n + 1) % NUM_PORTS, 0, 34'h0060_0800 + AXI_ADDR_W'(n * 256), 7));
-    end
-    wait_done();
-    for (int n = 0; n < 8; n++) send(make(n % NUM_PORTS, 0, 34'h0060_0000 + AXI_ADDR_W'(n * 256), 7));
-    wait_done();
+  t = profile(0);
+  t.rddata_en = 8'(rddata_en);
+  t.wrlat = 8'(wrlat);
+  cov_write_bank0(t);
+  for (int n = 0; n < 8; n++) begin
+    send(make(n % NUM_PORTS, 1, 34'h0060_0000 + AXI_ADDR_W'(n * 256), 1));
+    send(make((n + 1) % NUM_PORTS, 0, 34'h0060_0800 + AXI_ADDR_W'(n * 256), 7));
   end
+  wait_done();
+  for (int n = 0; n < 8; n++) send(make(n % NUM_PORTS, 0, 34'h0060_0000 + AXI_ADDR_W'(n * 256), 7));
+  wait_done();
   cov_write_bank0(profile(0));
 endtask
 
@@ -426,31 +460,36 @@ task automatic test_cover_switch();
   check_active_sp(0);
   irq_expect(IRQ_FC_ABORT, 1);
 
-  // a script that faults before any swap releases the buses and answers with an abort
+  // a script that faults before any swap releases the buses and answers with an abort and a fault
   cov_load(COV_SCRIPTS, '{uc_word(OP_QUIESCE), COV_WAIT0, COV_ILLEGAL});
   reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(COV_SCRIPTS)});
   for (int via_reg = 0; via_reg < 2; via_reg++) begin
     switch_to(2, duration, abort, via_reg);
-    if (!abort) tb_error("switch whose script faults not aborted");
+    if (!abort || !fc_last_fault) tb_error($sformatf("switch whose script faults: abort %0d fault %0d", abort,
+                                                     fc_last_fault));
+    irq_expect(IRQ_FC_ABORT, 1);
     cov_expect_halt("switch script fault", 0);
     check_active_sp(0);
     cov_recover();
   end
 
-  // a fault after the swap mark keeps the buses and gives no response
-  cov_load(COV_SCRIPTS + 'h10, '{uc_word(OP_QUIESCE), cov_cmd(CMD_PREAB), cov_cmd(CMD_MRR, 3, 1, 1, 0, 4),
-                                 COV_ILLEGAL});
-  cov_load(COV_SCRIPTS + 'h20, '{cov_cmd(CMD_MRR, 3, 1, 2, 0, 4), uc_word(OP_RELEASE), COV_END});
+  // a fault after the swap mark keeps the buses, with the target active; the recovery swaps back and waits
+  // before it releases, because the clock never left the origin
+  cov_load(COV_SCRIPTS + 'h10, '{uc_word(OP_QUIESCE), cov_cmd(CMD_PREAB), cov_cmd(CMD_PREAB, 3, 1, 1), COV_ILLEGAL});
+  cov_load(COV_SCRIPTS + 'h20, '{cov_cmd(CMD_PREAB, 3, 1, 2), uc_word(OP_WAIT, 100), uc_word(OP_RELEASE), COV_END});
   reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(COV_SCRIPTS + 'h10)});
-  fc_request(2);
-  repeat (300) @(posedge clk);
-  if (fc_rsp_abort_q.size() != 0) tb_error("response to a switch that faulted after its swap mark");
-  reg_read(REG_STATUS, status);
-  if (status[1:0] != 2'd2 || !status[3] || !status[4]) tb_error($sformatf("after the fault: STATUS %h", status));
-  irq_expect(IRQ_SEQ_FAULT, 1);
-  cov_start(COV_SCRIPTS + 'h20);
-  wait_seq_idle(4000);
-  check_active_sp(0);
+  for (int via_reg = 0; via_reg < 2; via_reg++) begin
+    switch_to(2, duration, abort, via_reg);
+    if (!abort || !fc_last_fault) tb_error($sformatf("fault after the swap mark: abort %0d fault %0d", abort,
+                                                     fc_last_fault));
+    reg_read(REG_STATUS, status);
+    if (status[1:0] != 2'd2 || !status[3] || !status[4]) tb_error($sformatf("after the fault: STATUS %h", status));
+    irq_expect(IRQ_FC_ABORT, 1);
+    irq_expect(IRQ_SEQ_FAULT, 1);
+    cov_start(COV_SCRIPTS + 'h20);
+    wait_seq_idle(4000);
+    check_active_sp(0);
+  end
   reg_write(REG_SEQ_ENTRY2U, {6'd0, 10'(entry_phyupd), 6'd0, 10'(entry_fc[2])});
   switch_to(2, duration, abort);
   if (abort) tb_error("switch after the recovery aborted");
@@ -711,7 +750,10 @@ task automatic run_test_cover(input string name, output bit found);
     "cover_order": test_cover_order();
     "cover_turns": test_cover_turns();
     "cover_timing_byte": test_cover_timing_byte();
-    "cover_latency": test_cover_latency();
+    "cover_latency_30": test_cover_latency(26, 5);
+    "cover_latency_rden0": test_cover_latency(0, 5);
+    "cover_latency_wrlat0": test_cover_latency(8, 0);
+    "cover_latency_1": test_cover_latency(1, 1);
     "cover_apb": test_cover_apb();
     "cover_switch": test_cover_switch();
     "cover_seq": test_cover_seq();

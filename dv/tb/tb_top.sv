@@ -512,6 +512,7 @@ module tb_top;
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .clock_sp         (phy_clock_sp)
   );
 
