@@ -14,7 +14,7 @@ ls "$cells"/asap7sc7p5t_*_RVT_TT_*.v > /dev/null 2>&1 || { echo "no cell models 
 routed="$build/pnr/flow/results/asap7/fly_top/base/6_final.v"
 if [ -f "$routed" ]; then
   netlist=$routed
-  package="$build/pnr/src/fly_pkg.sv"
+  package="$build/pnr/src/rtl/fly_pkg.sv"
 else
   netlist="$build/synth/fly_top.v"
   package="$root/rtl/fly_pkg.sv"
