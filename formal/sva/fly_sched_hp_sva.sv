@@ -11,6 +11,7 @@ module fly_sched_hp_sva
   input logic                       traffic_en,
   input logic                       quiesce_req,
   input logic                       ref_forced,
+  input logic                       escape,
   input logic [RDQ_DEPTH-1:0]       rd_valid,
   input rdq_entry_t [RDQ_DEPTH-1:0] rd_entry,
   input logic [WRQ_DEPTH-1:0]       wr_valid,
@@ -99,6 +100,7 @@ module fly_sched_hp_sva
   logic [RDQ_DEPTH-1:0][CNT_W-1:0] wait_q;
   logic [RDQ_DEPTH-1:0]            lost_q;
   logic [RDQ_DEPTH-1:0]            row_phase_q;
+  logic [RDQ_DEPTH-1:0]            part_ok_q;
   logic [RDQ_DEPTH-1:0][CNT_W-1:0] cas_wait_q;
   logic [RDQ_DEPTH-1:0]            row_open;
   logic [RDQ_DEPTH-1:0]            open_1q;
@@ -131,13 +133,18 @@ module fly_sched_hp_sva
         wait_q[i]      <= '0;
         lost_q[i]      <= 1'b0;
         row_phase_q[i] <= 1'b1;
+        part_ok_q[i]   <= 1'b1;
         cas_wait_q[i]  <= '0;
       end else if (!alone || !calm || rd_entry[i].blocked || lost_q[i]) begin
         wait_q[i]      <= '0;
         lost_q[i]      <= 1'b1;
         row_phase_q[i] <= 1'b1;
+        part_ok_q[i]   <= 1'b1;
         cas_wait_q[i]  <= '0;
       end else begin
+        if (escape) begin
+          part_ok_q[i] <= 1'b0;
+        end
         if (wait_q[i] != '1) begin
           wait_q[i] <= wait_q[i] + 1'b1;
         end
@@ -160,13 +167,15 @@ module fly_sched_hp_sva
     a_hp_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !check_en) wait_q[i] <= limit);
 
+    // the two parts hold in the environment of their proofs, which has no age
+    // escape, so a wait that an escape has touched is left to the whole bound
     a_hp_row :
     assert property (@(posedge clk) disable iff (!rst_n || !check_en)
-      row_phase_q[i] |-> wait_q[i] <= row_limit);
+      part_ok_q[i] && !escape && row_phase_q[i] |-> wait_q[i] <= row_limit);
 
     a_hp_cas :
     assert property (@(posedge clk) disable iff (!rst_n || !check_en)
-      !row_phase_q[i] |-> cas_wait_q[i] <= cas_limit);
+      part_ok_q[i] && !escape && !row_phase_q[i] |-> cas_wait_q[i] <= cas_limit);
   end
 
 endmodule

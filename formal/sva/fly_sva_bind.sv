@@ -32,6 +32,7 @@ module fly_sva_bind;
     .traffic_en  (cfg.cfg.traffic_en),
     .quiesce_req (seq.quiesce_req),
     .ref_forced  (refr.req_forced),
+    .escape      (escape),
     .rd_valid    (qs.rd_valid),
     .rd_entry    (qs.rd_entry),
     .wr_valid    (qs.wr_valid),
