@@ -250,3 +250,51 @@ state for the microcode RAM, whose output goes to ``prdata`` in the second acces
 its rule in the setup cycle is safe in the access cycle. ``CFG_HOLD`` stops dispatch, so an idle sequencer
 stays idle and no swap can make an inactive bank active, and a swap in a running script can only turn the
 written active bank into an inactive one.
+
+Timing
+------
+
+The design is synthesized for one clock of 1875 ps at the slow corner, and every port gives 30 % of the cycle
+to the SoC or the PHY on its side. Long paths are cut by registers that do not change the latencies of the test
+plan (AR to ACT in four cycles, PHY read data to R in three), and no path has a timing exception.
+
+* Each front end holds a registered copy of the address map, with a one-hot source select per DRAM address
+  bit and the device rules folded in, and of the capacity and the capacity less one. The AR and AW decisions
+  therefore decode no configuration and need no incrementer for the next MiB.
+* The W side maps the next beat a cycle ahead, both as the next beat of its burst and as the first beat of
+  the next burst, so the W handshake only chooses between two registered chunk addresses.
+* An idle splitter lane loads the accepted burst whether or not it takes it, the R order lists take a chunk a
+  cycle after it forms, and the AR table keeps the third beat address of every read. The AR decision and the
+  retirement of a burst step no beat address.
+* The data path reads the write-latency wheel a cycle ahead and registers the reorder-slot decode of
+  returning read data with the data.
+* The command queues keep the reset out of their arbitration, so only the grants that the front ends see are
+  held low in reset, and take the scheduler's issue strobes into registers for their counts and forward holds.
+
+Two kinds of path from an input to an output stay in the design by specification. ``s_axi_arready`` depends on
+``s_axi_arqos``, and every ready and valid output of the AXI ports and the PHY is gated by ``rst_n``, whose
+distribution tree lies on those paths.
+
+The table lists the ten latest paths of the synthesis estimate (wires, clock tree and port buffers estimated
+before placement), measured with ``make synth``. Its log names the latest path, and the others come from the
+estimate report of the same build.
+
+=== ============================================== ============================================== ==========
+No. From                                           To                                             Slack (ps)
+=== ============================================== ============================================== ==========
+1   scheduler, pick stage command register         scheduler, eligibility stage                   10
+2   scheduler, pick stage command register         scheduler, eligibility stage                   17
+3   ``rst_n``                                      data path, ``phy_wrdata_en[1]``                29
+4   ``rst_n``                                      front end, ``s_axi_rvalid[0]``                 29
+5   scheduler, eligibility stage                   command queue, write dependency bits           29
+6   scheduler, eligibility stage                   scheduler, pick stage command register         38
+7   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                40
+8   ``rst_n``                                      front end, ``s_axi_wready[0]``                 42
+9   ``s_axi_arsize`` of port 2                     front end, reorder slot counter                58
+10  command queue, write entry state               front end, ``s_axi_wready[2]``                 61
+=== ============================================== ============================================== ==========
+
+The estimate gives the four latest paths of each kind (input to register, register to register, register to
+output and input to output), and the table holds the ten latest of those. The same run met the clock with
+10 ps to spare, with 437,451 cells, 84,207 of them registers, and 61,410 um2. That build trades spare time
+for area: by its own guess without loads, a build for speed would leave some 420 ps.
