@@ -33,9 +33,10 @@ module fly_datapath_chk
   logic [TIME_W-1:0]           rd_at;
   logic [TIME_W-1:0]           ret_at;
 
-  assign wr_at  = cycle_q + TIME_W'(wrlat);
-  assign rd_at  = cycle_q + TIME_W'(rddata_en);
-  assign ret_at = cycle_q + TIME_W'(rddata_en) + TIME_W'(rdlat);
+  // a latency of 0 acts as 1
+  assign wr_at  = cycle_q + ((wrlat == '0) ? TIME_W'(1) : TIME_W'(wrlat));
+  assign rd_at  = cycle_q + ((rddata_en == '0) ? TIME_W'(1) : TIME_W'(rddata_en));
+  assign ret_at = rd_at + TIME_W'(rdlat);
 
   // expected phy timing, built from the issue stream alone
   always_ff @(posedge clk) begin

@@ -82,7 +82,8 @@ module fly_datapath_rret
     push_tag.widx = issue_widx;
     push_tag.rank = issue_rank;
     push_tag.mrr_dst = issue_mrr_dst;
-    push_tag.due = now + TIME_W'(rddata_en) + TIME_W'(rdlat);
+    // a forward returns when a RD of this cycle would, and an rddata_en of 0 acts as 1
+    push_tag.due = now + ((rddata_en == '0) ? TIME_W'(1) : TIME_W'(rddata_en)) + TIME_W'(rdlat);
   end
 
   fly_ram_rf #(
