@@ -254,8 +254,11 @@ task automatic reset_at_stage(input reset_stage_e stage);
     hit = 0;
     case (stage)
       RST_QUIESCE: begin
-        // the script's first command is its PREab, so before it the sequencer is still quiescing
-        repeat (10) @(posedge clk);
+        // traffic has stopped and the script's first command, its PREab, has not issued yet
+        while ((cycle - last_traffic_cycle < 4 || cycle - fc_req_cycle < 6) && cmds_of(CMD_PREAB) == preab_seen &&
+               cycle < limit) begin
+          @(posedge clk);
+        end
         hit = cmds_of(CMD_PREAB) == preab_seen && phy_init_start !== 1'b1;
       end
       RST_BEFORE_SWAP: begin
@@ -299,6 +302,14 @@ task automatic reset_at_stage(input reset_stage_e stage);
   phy_knobs.init_no_answer = 0;
   phy_knobs.phyupd_request = 0;
 
+  // the phy keeps a change it completed and never takes one withdrawn before it answered
+  if (stage == RST_PHY_DONE && clock_sp != 1) begin
+    tb_error($sformatf("phy at set point %0d after a reset that followed its completed change", clock_sp));
+  end
+  if (stage == RST_PHY_WAIT && (clock_sp != 0 || phy_init_complete !== 1'b1)) begin
+    tb_error("phy took a frequency change withdrawn by the reset before it answered");
+  end
+
   // a phy update that was high across the reset waits for the first software start
   if (stage inside {RST_PHYUPD_ACK, RST_PHYUPD_PENDING}) begin
     if (phy_phyupd_req !== 1'b1) tb_error("phy update request not kept across the reset");
@@ -318,6 +329,7 @@ task automatic reset_at_stage(input reset_stage_e stage);
       end
     join_none
   end
+
   // the initialization script brings the phy to set point 0 from wherever the reset left it
   bring_up();
   check_active_sp(0);

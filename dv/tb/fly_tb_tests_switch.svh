@@ -1056,7 +1056,9 @@ task automatic test_blackout_full_queues();
   prefill(34'h0020_0000, 16384);
 
   // one-chunk reads and writes to many rows of bank 0 drain at one row cycle each, so the queues fill
-  // reads and writes are capped apart, so that writes waiting for the full write queues never hold reads back
+  // Reads and writes are capped apart, so that writes waiting for the full write queues never hold reads back.
+  // Ports 0 and 1 write only to channels 0 and 1, because a port's W beats keep AW order and a write to a full
+  // channel would hold back its writes to the other.
   bg_run = 1;
   fork
     begin
@@ -1066,14 +1068,18 @@ task automatic test_blackout_full_queues();
       writes_sent = 0;
       while (bg_run) begin
         bit write;
+        int port;
+        logic [AXI_ADDR_W-1:0] addr;
         fly_tb_txn t;
         write = $urandom_range(1);
         if (reads_sent - ref_model.reads_done >= 120) write = 1;
         if (writes_sent - ref_model.writes_done >= 80) write = 0;
         if (reads_sent - ref_model.reads_done < 120 || writes_sent - ref_model.writes_done < 80) begin
-          t = make($urandom_range(NUM_PORTS - 1), write,
-                   34'h0100_0000 + AXI_ADDR_W'($urandom_range(255)) * 34'h8000 + AXI_ADDR_W'($urandom_range(127) * 32),
-                   1, 4, BURST_INCR, $urandom_range(11), 0);
+          port = write ? $urandom_range(NUM_CH - 1) : $urandom_range(NUM_PORTS - 1);
+          addr = 34'h0100_0000 + AXI_ADDR_W'($urandom_range(255)) * 34'h8000 + AXI_ADDR_W'($urandom_range(63) * 64);
+          if (write) addr[5] = 1'(port);
+          else addr[5] = 1'($urandom_range(1));
+          t = make(port, write, addr, 1, 4, BURST_INCR, $urandom_range(11), 0);
           send(t);
           if (write) writes_sent++;
           else reads_sent++;
