@@ -110,6 +110,8 @@ module lpddr4_dev
   int                        rate_seen   [RANKS];
   real                       t_rate_seen [RANKS];
   int                        rate_acct   [RANKS];
+  real                       t_derate_on [RANKS];
+  int                        derate_edges;
   int                        rate_next   [RANKS];
   real                       t_rate_next [RANKS];
   real                       t_update;
@@ -179,6 +181,12 @@ module lpddr4_dev
     string now_text;
     string earlier_text;
     if (t_earlier <= NEVER) return;
+
+    // pairs that straddle the MR4 read that turned derating on, spaced within two cycles of the derated value
+    if (rule inside {"rcd", "rp_pb", "rp_ab", "ras", "rc", "rrd"} && derated(rank) &&
+        t_earlier < t_derate_on[rank] && now - t_earlier < need + 2.0 * tck_ns + EPS) begin
+      derate_edges++;
+    end
     if (now - t_earlier + EPS < need) begin
       now_text = at_now(later);
       earlier_text = $sformatf("%s at %0.3f ns", cmd_name(earlier), t_earlier);
@@ -306,6 +314,7 @@ module lpddr4_dev
       rate_seen[r] = 3;
       t_rate_seen[r] = now;
       rate_acct[r] = 3;
+      t_derate_on[r] = NEVER;
       rate_next[r] = -1;
       t_rate_next[r] = now;
       fsp_switches[r] = 0;
@@ -561,6 +570,7 @@ module lpddr4_dev
     if (int'(ma) == MR_TEMP) begin
       die0 = mr4[r][0];
       die1 = mr4[r][1];
+      if (!derated(r) && rate_seen[r] >= 6) t_derate_on[r] = now;
       rate_now[r] = rate_seen[r];
       rate_next[r] = rate_seen[r];
       t_rate_next[r] = now + ns(int'(tim.rddata_en) + int'(tim.rdlat) + 4);

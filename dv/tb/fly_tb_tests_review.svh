@@ -455,6 +455,7 @@ task automatic test_derate_edges();
   longint duration;
   int hot_polls;
   int code_flips;
+  int edge_pairs;
   logic [NUM_CH-1:0] hot_before;
   bit abort;
   hot_setup(0, 2082, 260, 1);
@@ -487,8 +488,11 @@ task automatic test_derate_edges();
     end
   end
   background_stop();
-  $display("%0d MR4 code changes, %0d MR4 reads that turned the monitor's derating on", code_flips, hot_polls);
+  edge_pairs = tb_top.g_chan[0].u_dev.derate_edges + tb_top.g_chan[1].u_dev.derate_edges;
+  $display("%0d MR4 code changes, %0d MR4 reads that turned the monitor's derating on, %0d command pairs across them",
+           code_flips, hot_polls, edge_pairs);
   if (hot_polls < 4) tb_error($sformatf("only %0d MR4 reads turned derating on", hot_polls));
+  if (edge_pairs == 0) tb_error("no command pair close to its derated spacing across an MR4 read that turned it on");
 endtask
 
 // Rank 0 of each channel is kept busy while rank 1 idles, and MR4 polls come only every 1024 cycles, so an
