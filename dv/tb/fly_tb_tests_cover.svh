@@ -315,6 +315,11 @@ task automatic test_cover_timing_byte();
   background_stop();
   if (cmd_count[0][CMD_SRE] == 0 || cmd_count[0][CMD_PDE] == 0) tb_error("no SRE or PDE seen");
 
+  // power-down off first, and the ranks woken by the next MR4 polls, because the scheduler's timing assertions
+  // restart with every rank awake when the active bank changes
+  reg_write(REG_PWR, 32'h0);
+  repeat (400) @(posedge clk);
+
   // fields that the scheduler and scripts otherwise never wait for, made long enough to hold the command back
   slow = profile(0);
   slow.ras = 8'd40;
