@@ -37,6 +37,7 @@ module fv_seq
   input logic [NUM_CH-1:0][15:0]           mrr_data,
   input logic [NUM_CH-1:0][NUM_RANKS-1:0][3:0] debt,
   input logic [NUM_CH-1:0]                 derate,
+  input logic [NUM_CH-1:0]                 switch_ok,
   input logic [NUM_CH-1:0][NUM_RANKS-1:0]  rank_sr,
 
   // the phy is free and may answer late, never, or out of turn
@@ -106,11 +107,13 @@ module fv_seq
     assign u_status[c].ev_overdue  = 1'b0;
     assign u_status[c].rdq_count   = '0;
     assign u_status[c].wrq_count   = '0;
+    assign u_status[c].switch_ok   = switch_ok[c];
   end
 
   logic            fc_req_ready;
   logic            fc_rsp_valid;
   logic            fc_rsp_abort;
+  logic            fc_rsp_fault;
   logic            phy_init_start;
   logic [SP_W-1:0] phy_init_freq;
   logic            phy_ctrlupd_req;
@@ -130,6 +133,7 @@ module fv_seq
     .fc_req_sp        (fc_req_sp),
     .fc_rsp_valid     (fc_rsp_valid),
     .fc_rsp_abort     (fc_rsp_abort),
+    .fc_rsp_fault     (fc_rsp_fault),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
