@@ -425,7 +425,8 @@ module tb_top;
     end
   end
 
-  always_comb begin
+  // the package gives the flag an initial value, so a plain always block drives it rather than always_comb
+  always @* begin
     for (int ch = 0; ch < NUM_CH; ch++) mon_derate[ch] = |rank_hot[ch];
   end
 
