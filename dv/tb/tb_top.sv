@@ -537,6 +537,8 @@ module tb_top;
     .fc_rsp_abort     (fc_rsp_abort),
     .fc_rsp_fault     (fc_rsp_fault),
     .irq              (irq),
+    .phy_cmd_valid    (phy_cmd_valid),
+    .phy_cmd          (phy_cmd),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
