@@ -271,8 +271,9 @@ plan (AR to ACT in four cycles, PHY read data to R in three), and no path has a 
 * The command queues keep the reset out of their arbitration, so only the grants that the front ends see are
   held low in reset, and take the scheduler's issue strobes into registers for their counts and forward holds.
 
-Two kinds of path from an input to an output stay in the design by specification. ``s_axi_arready`` depends on
-``s_axi_arqos``, and every ready and valid output of the AXI ports and the PHY is gated by ``rst_n``, whose
+Three kinds of path from an input to an output stay in the design by specification. ``s_axi_arready`` depends
+on ``s_axi_arqos``, ``s_axi_wready`` depends on the ``s_axi_wvalid`` of every port through the W arbitration of
+the command queues, and every ready and valid output of the AXI ports and the PHY is gated by ``rst_n``, whose
 distribution tree lies on those paths.
 
 The table lists the ten latest paths of the synthesis estimate (wires, clock tree and port buffers estimated
@@ -282,19 +283,20 @@ estimate report of the same build.
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   scheduler, pick stage command register         scheduler, eligibility stage                   10
+1   scheduler, eligibility stage                   scheduler, pick stage                          10
 2   scheduler, pick stage command register         scheduler, eligibility stage                   17
-3   ``rst_n``                                      data path, ``phy_wrdata_en[1]``                29
-4   ``rst_n``                                      front end, ``s_axi_rvalid[0]``                 29
-5   scheduler, eligibility stage                   command queue, write dependency bits           29
-6   scheduler, eligibility stage                   scheduler, pick stage command register         38
-7   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                40
-8   ``rst_n``                                      front end, ``s_axi_wready[0]``                 42
-9   ``s_axi_arsize`` of port 2                     front end, reorder slot counter                58
-10  command queue, write entry state               front end, ``s_axi_wready[2]``                 61
+3   ``s_axi_arsize`` of port 0                     front end, reorder slot counter                18
+4   scheduler, eligibility stage                   scheduler, pick stage issue register           21
+5   scheduler, pick stage command register         scheduler, eligibility stage                   22
+6   ``s_axi_arsize`` of port 0                     front end, reorder slot counter                23
+7   ``rst_n``                                      front end, ``s_axi_arready[0]``                24
+8   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[2]``, through the    24
+                                                   command queue's W arbitration
+9   ``rst_n``                                      front end, ``s_axi_wready[0]``                 27
+10  ``rst_n``                                      registers, ``prdata[13]``                      27
 === ============================================== ============================================== ==========
 
 The estimate gives the four latest paths of each kind (input to register, register to register, register to
 output and input to output), and the table holds the ten latest of those. The same run met the clock with
-10 ps to spare, with 437,451 cells, 84,207 of them registers, and 61,410 um2. That build trades spare time
+10 ps to spare, with 435,519 cells, 84,207 of them registers, and 61,206 um2. That build trades spare time
 for area: by its own guess without loads, a build for speed would leave some 420 ps.
