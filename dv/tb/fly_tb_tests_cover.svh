@@ -331,8 +331,12 @@ task automatic test_cover_timing_byte();
   slow.cke = 8'd24;
   slow.mrw = 8'd24;
   cov_write_bank0(slow);
-  for (int n = 0; n < 16; n++) send(make(n % NUM_PORTS, n % 2, 34'h0040_0000 + AXI_ADDR_W'(n << 16), 1));
-  wait_done();
+  for (int round = 0; round < 8; round++) begin
+    for (int n = 0; n < 8; n++) begin
+      send(make(n % NUM_PORTS, round == 7 ? n % 2 : round % 2, 34'h0040_0000 + AXI_ADDR_W'((round * 8 + n) << 16), 1));
+    end
+    wait_done();
+  end
   script = '{uc_word(OP_QUIESCE),
              cov_cmd(CMD_PREAB),
              cov_cmd(CMD_MRW, 3, 3, 0, 0, 12, 'h4d),
