@@ -11,12 +11,18 @@ proc corner_figures { out } {
       foreach path $failing {
         set tns [expr {$tns + [get_property $path slack]}]
       }
-      set worst [find_timing_paths -path_delay $side -corner $corner]
-      if { [llength $worst] == 0 } {
+      set worst ""
+      foreach path [find_timing_paths -path_delay $side -corner $corner] {
+        set slack [get_property $path slack]
+        if { $worst eq "" || $slack < $worst } {
+          set worst $slack
+        }
+      }
+      if { $worst eq "" } {
         puts $out "corner $corner $side no paths"
       } else {
         puts $out [format "corner %s %s worst_slack %.2f tns %.2f failing %d" \
-          $corner $side [get_property [lindex $worst 0] slack] $tns [llength $failing]]
+          $corner $side $worst $tns [llength $failing]]
       }
     }
   }
