@@ -22,7 +22,7 @@ if ! "${synth[@]}" --top fly_top --sdc syn/fly_top.sdc --stages "$build/synth/st
   tail -n 40 "$build/synth/synth.log"
   exit 1
 fi
-grep -E "FLOW-040|FLOW-046" "$build/synth/synth.log" | sort -u
+grep -E "FLOW-040|FLOW-046" "$build/synth/synth.log" | sort -u || true
 
 # place and route, each run from the netlist
 rm -rf "$build/flow"
