@@ -131,6 +131,7 @@ def main():
     parser.add_argument("--testplan", default="doc/testplan.rst")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--misses", help="file to list every missed line and branch in")
+    parser.add_argument("--known-data", help="data of the known-issue rows, used for cover points only")
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -211,6 +212,20 @@ def main():
         elif point.get("t") == "user":
             bins[point["o"]] = bins.get(point["o"], 0) + point["count"]
 
+    # a bin that only a failing known-issue row reaches is counted, and named in the report
+    known_bins = {}
+    if args.known_data:
+        for point in read_points(args.known_data):
+            if point.get("t") == "covergroup":
+                known_bins[point["h"]] = known_bins.get(point["h"], 0) + point["count"]
+            elif point.get("t") == "user":
+                known_bins[point["o"]] = known_bins.get(point["o"], 0) + point["count"]
+    only_known = set()
+    for name, count in known_bins.items():
+        if count and name in bins and not bins[name]:
+            bins[name] = count
+            only_known.add(name)
+
     def selected(measure):
         return [name for name in bins if name == measure or name.startswith(measure + ".")]
 
@@ -251,6 +266,8 @@ def main():
             print(f"{'':14}{' '.join(entry['measures'])}: {hit}/{len(names)} bins hit")
         for name in missed:
             print(f"{'':14}missed {name}")
+        for name in sorted(n for n in names if n in only_known):
+            print(f"{'':14}hit only in a known-issue row: {name}")
         if entry["unmeasured"]:
             print(f"{'':14}not measured: {entry['unmeasured']}")
 

@@ -3,8 +3,8 @@ set -u
 build=${BUILD:-build}/coverage
 jobs=${JOBS:-8}
 here=$(dirname "$0")
-mkdir -p "$build/dat" "$build/logs"
-rm -f "$build"/dat/*.dat "$build"/logs/*.log
+mkdir -p "$build/dat" "$build/failed" "$build/logs"
+rm -f "$build"/dat/*.dat "$build"/failed/*.dat "$build"/logs/*.log "$build/known.dat"
 
 command -v verilator > /dev/null || { echo "coverage: verilator not found"; exit 1; }
 command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
@@ -91,7 +91,7 @@ run_one() {
   if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$build/logs/$tag.log"; then
     echo "PASS $name $seed"
   else
-    rm -f "$build/dat/$tag.dat"
+    [ -e "$build/dat/$tag.dat" ] && mv "$build/dat/$tag.dat" "$build/failed/$tag.dat"
     echo "FAIL $name $seed rc=$rc"
   fi
 }
@@ -109,10 +109,12 @@ done
 
 known=dv/tests/known_issues.txt
 failed=0
+known_dat=()
 while read -r verdict name seed _; do
   [ "$verdict" = FAIL ] || continue
   if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
     echo "known issue, not counted: $name $seed"
+    [ -e "$build/failed/${name}_${seed}.dat" ] && known_dat+=("$build/failed/${name}_${seed}.dat")
   else
     echo "FAILED under verilator, not counted: $name $seed (log $build/logs/${name}_${seed}.log)"
     failed=$((failed + 1))
@@ -128,7 +130,13 @@ ls "$build"/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; e
 verilator_coverage --write "$build/merged.dat" "$build"/dat/*.dat || exit 1
 rm -rf "$build/annotated"
 verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" > /dev/null || exit 1
-python3 "$here/report.py" --data "$build/merged.dat" --rtl rtl/fly_top.f \
+# cover points that only a known-issue row reaches are reported as such, and its lines and branches are not counted
+known_args=()
+if [ ${#known_dat[@]} -gt 0 ]; then
+  verilator_coverage --write "$build/known.dat" "${known_dat[@]}" || exit 1
+  known_args=(--known-data "$build/known.dat")
+fi
+python3 "$here/report.py" --data "$build/merged.dat" "${known_args[@]}" --rtl rtl/fly_top.f \
   --exclusions "$here/exclusions.txt" --cover-points "$here/cover_points.txt" --target 90 \
   --misses "$build/misses.txt" | tee "$build/report.txt"
 status=${PIPESTATUS[0]}

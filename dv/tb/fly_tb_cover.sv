@@ -972,6 +972,7 @@ module fly_tb_cover
   int          debt_read[RANK_SLOTS];
   longint      debt_read_cycle[RANK_SLOTS];
   bit          debt_read_valid[RANK_SLOTS];
+  bit          debt_fresh[RANK_SLOTS];
   int          units_since_read[RANK_SLOTS];
   int          saturated_units[RANK_SLOTS];
   longint      saturated_cycles[RANK_SLOTS];
@@ -1140,8 +1141,8 @@ module fly_tb_cover
           units_since_read[s]++;
           round_banks[s] = '0;
           if (!per_bank() && rank_has_pending(ch, r, 0, 0)) hit_refresh(REF_FORCED_AB);
-          if (per_bank() && debt_read_valid[s] && debt_read[s] <= 5) hit_refresh_pb(PB_REFAB_LOW_DEBT);
-          debt_read_valid[s] = 0;
+          if (per_bank() && debt_fresh[s] && debt_read[s] <= 5) hit_refresh_pb(PB_REFAB_LOW_DEBT);
+          debt_fresh[s] = 0;
         end
         CMD_REFPB: begin
           units_since_read[s]++;
@@ -1544,6 +1545,7 @@ module fly_tb_cover
             debt_read[s] = debt;
             debt_read_cycle[s] = cycle;
             debt_read_valid[s] = 1;
+            debt_fresh[s] = 1;
             units_since_read[s] = 0;
           end
         end
@@ -1627,6 +1629,7 @@ module fly_tb_cover
       round_at_sre[s] = '0;
       traffic_last[s] = NEVER;
       debt_read_valid[s] = 0;
+      debt_fresh[s] = 0;
       units_since_read[s] = 0;
       saturated_units[s] = 0;
       saturated_cycles[s] = 0;
