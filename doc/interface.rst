@@ -69,13 +69,6 @@ Ports
 AXI4 slave ports
 ~~~~~~~~~~~~~~~~
 
-
-Ports
------
-
-AXI4 slave ports
-~~~~~~~~~~~~~~~~
-
 Each AXI signal of the top is an array indexed by port (0 to 2), for example ``s_axi_arvalid[1]``.
 
 ========================= ======= ===== ==================================================
