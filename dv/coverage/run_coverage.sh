@@ -85,14 +85,15 @@ run_one() {
     echo "FAIL $name $seed build"
     return
   fi
+  local start=$SECONDS
   timeout 900 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$build/dat/$tag.dat" "$@" > "$build/logs/$tag.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$build/logs/$tag.log"; then
-    echo "PASS $name $seed"
+    echo "PASS $name $seed $((SECONDS - start)) s"
   else
     [ -e "$build/dat/$tag.dat" ] && mv "$build/dat/$tag.dat" "$build/failed/$tag.dat"
-    echo "FAIL $name $seed rc=$rc"
+    echo "FAIL $name $seed rc=$rc $((SECONDS - start)) s"
   fi
 }
 export -f run_one
@@ -141,6 +142,7 @@ python3 "$here/report.py" --data "$build/merged.dat" "${known_args[@]}" --rtl rt
   --misses "$build/misses.txt" | tee "$build/report.txt"
 status=${PIPESTATUS[0]}
 
+echo "coverage: run took $((SECONDS / 60)) min $((SECONDS % 60)) s"
 if [ $failed -ne 0 ]; then
   echo "coverage: $failed rows failed that are not known issues"
   exit 1
