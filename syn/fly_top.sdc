@@ -1,7 +1,10 @@
 # 533 MHz controller clock, times in picoseconds
 set clk_period 1875
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# setup keeps 150 ps beyond the clock's own 50 ps for placement and routing, so that the
+# synthesis estimate meeting this clock leaves that margin at 1875 ps
+set_clock_uncertainty -setup 200 [get_clocks clk]
+set_clock_uncertainty -hold 50 [get_clocks clk]
 
 # the soc interconnect and the phy register their sides, so each port gets 30% of the cycle
 set in_ports [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
