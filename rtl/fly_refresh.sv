@@ -55,6 +55,8 @@ module fly_refresh
   logic        [ WINDOW_W-1:0]             switch_window;
   logic        [ SETTLE_W-1:0]             settle_q;
   logic                                    switch_ok_q;
+  logic        [     SP_W-1:0]             active_sp_q;
+  logic                                    sp_changed;
   logic signed [   DEBT_W-1:0]             rank_debt        [NUM_RANKS];
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +81,19 @@ module fly_refresh
       started_q <= 1'b1;
     end
   end
+
+  // A set-point change ends every running refresh interval at once, because a count in
+  // cycles of the old clock cannot be carried into cycles of the new one. Cutting it to
+  // the new interval instead would run late after a switch to a slower clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_sp_q <= '0;
+    end else begin
+      active_sp_q <= cfg.active_sp;
+    end
+  end
+
+  assign sp_changed = (cfg.active_sp != active_sp_q);
 
   // settings
   always_comb begin
@@ -181,6 +196,7 @@ module fly_refresh
         .sr_req          (cfg.cfg.sr_req[r]),
         .switch_window   (switch_window),
         .switch_wait     (status.switch_wait),
+        .interval_end    (sp_changed),
         .seen_refab      (hit && (refr.cmd.cmd == CMD_REFAB)),
         .seen_refpb      (hit && (refr.cmd.cmd == CMD_REFPB)),
         .seen_bank       (refr.cmd.bank),

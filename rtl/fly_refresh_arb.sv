@@ -66,8 +66,11 @@ module fly_refresh_arb
   end
 
   // A forced poll is not held, so that a forced refresh of any rank can take its place
-  // while the scheduler waits for a slot on the data bus for the MRR.
-  assign hold = valid_q && forced_q && !stale && (cmd_q != CMD_MRR);
+  // while the scheduler waits for a slot on the data bus for the MRR. A forced refresh is
+  // dropped once its rank no longer needs it, as when a switch that it paid for has been
+  // dispatched and its script has refreshed the rank.
+  assign hold = valid_q && forced_q && !stale && (cmd_q != CMD_MRR)
+             && cand_valid[rank_q] && cand_forced[rank_q];
 
   // The request stays off for two cycles after an acknowledge, so the broadcast of the
   // issued command has reached the rank state before the next candidate is taken. The

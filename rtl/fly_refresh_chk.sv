@@ -14,6 +14,7 @@ module fly_refresh_chk
     input logic        [   RANK_W-1:0]                req_rank,
     input logic        [NUM_RANKS-1:0]                rank_enable,
     input logic        [NUM_RANKS-1:0]                cand_owed,
+    input logic        [NUM_RANKS-1:0]                cand_forced,
     input logic                                       switch_ok,
     input logic        [   BANK_W-1:0]                req_bank,
     input logic                                       req_forced,
@@ -87,6 +88,7 @@ module fly_refresh_chk
   a_forced_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_forced && (req_cmd != CMD_MRR) && !req_ack && !power_moved
+    && cand_forced[req_rank]
     |=> (req_valid && req_forced && $stable(
       req_cmd
   ) && $stable(
@@ -200,6 +202,7 @@ bind fly_refresh fly_refresh_chk #(
     .req_rank      (refr.req_rank),
     .rank_enable   (rank_enable),
     .cand_owed     (cand_owed),
+    .cand_forced   (cand_valid & cand_forced),
     .switch_ok     (status.switch_ok),
     .req_bank      (refr.req_bank),
     .req_forced    (refr.req_forced),

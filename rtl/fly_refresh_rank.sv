@@ -24,6 +24,7 @@ module fly_refresh_rank
     input  logic                        sr_req,
     input  logic        [ WINDOW_W-1:0] switch_window,
     input  logic                        switch_wait,
+    input  logic                        interval_end,
     input  logic                        seen_refab,
     input  logic                        seen_refpb,
     input  logic        [   BANK_W-1:0] seen_bank,
@@ -151,7 +152,7 @@ module fly_refresh_rank
   // The count is cut to the new interval as soon as a hotter rate shortens it, so a
   // rate change never waits out the old, longer interval.
   assign timer_run    = enable && !sr_q && !seen_srx;
-  assign timer_expire = timer_run && (timer_q <= INTERVAL_W'(1));
+  assign timer_expire = timer_run && ((timer_q <= INTERVAL_W'(1)) || interval_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -159,7 +160,7 @@ module fly_refresh_rank
     end else if (!enable || seen_srx) begin
       timer_q <= interval_q;
     end else if (timer_run) begin
-      if (timer_q <= INTERVAL_W'(1)) begin
+      if ((timer_q <= INTERVAL_W'(1)) || interval_end) begin
         timer_q <= interval_q;
       end else if (timer_q > interval_q) begin
         timer_q <= interval_q;
