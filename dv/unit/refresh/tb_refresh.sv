@@ -744,6 +744,19 @@ module tb_refresh;
       check(refpb_total > 0, "REFpb pulls in below zero");
     end
     status_if.switch_wait = 1'b0;
+
+    // a forced refresh raised by the wait is dropped when the wait ends without it
+    cycles(interval * 2);
+    hold_ack = 1'b1;
+    status_if.switch_wait = 1'b1;
+    cycles(6);
+    check(ref_if.req_valid && ref_if.req_forced && (ref_if.req_cmd inside {CMD_REFAB, CMD_REFPB}),
+          "the wait raises a forced refresh");
+    status_if.switch_wait = 1'b0;
+    cycles(4);
+    check(!(ref_if.req_valid && ref_if.req_forced && (ref_if.req_cmd inside {CMD_REFAB, CMD_REFPB})),
+          "the forced refresh is dropped when the wait ends below the limit");
+    hold_ack = 1'b0;
     check_switch = 1'b0;
     check(switch_mismatch == 0, "switch_ok matches the threshold rule in every cycle");
     check(overdue_count == 0, "no overdue");
@@ -788,6 +801,25 @@ module tb_refresh;
     check(overdue_count == 0, "no overdue");
   endtask
 
+  // a set-point change ends the running interval: one unit at once, then a full interval
+  task automatic test_sp_change();
+    int debt_before;
+    $display("-- set-point change");
+    reset_dut();
+    busy[0] = 1'b1;
+    start_traffic();
+    cycles(REFI + REFI / 2);
+    debt_before = debt_exact(0);
+    cfg_if.active_sp = 2'd1;
+    cycles(2);
+    check(debt_exact(0) == debt_before + 1, "one unit at the change");
+    cycles(REFI - 4);
+    check(debt_exact(0) == debt_before + 1, "no expiry within the new interval");
+    cycles(6);
+    check(debt_exact(0) == debt_before + 2, "expiry a full interval after the change");
+    check(overdue_count == 0, "no overdue");
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -809,6 +841,7 @@ module tb_refresh;
       "refresh_two_ranks": test_two_ranks();
       "refresh_random": test_random();
       "refresh_switch_wait": test_switch_wait(1'b0);
+      "refresh_sp_change": test_sp_change();
       "refresh_switch_wait_pb": test_switch_wait(1'b1);
       "refresh_poll_yield": test_poll_yield(1'b0);
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
@@ -827,6 +860,7 @@ module tb_refresh;
         test_switch_wait(1'b1);
         test_poll_yield(1'b0);
         test_poll_yield(1'b1);
+        test_sp_change();
       end
       default: begin
         $error("unknown test %s", test);
