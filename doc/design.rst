@@ -177,7 +177,8 @@ Refresh and power
 -----------------
 
 Each rank has its own refresh timer, debt counter, MR4 poll timer and idle counter, and offers at most one
-request to the scheduler at a time. The debt is held as a 6-bit signed count, and the
+request to the scheduler at a time. The refresh timers expire at a change of the active set point, because
+their counts are in cycles of the old clock. The debt is held as a 6-bit signed count, and the
 registers show it saturated to four bits. A separate count per rank holds the units owed by a self-refresh
 exit. Refreshes pay those first, and the debt less those units saturates at 15 and decides REF_OVERDUE. Per-bank mode keeps one bit per bank for the current round. The
 bank of an unforced REFpb is the lowest bank not yet refreshed that has no queued request and no
@@ -188,7 +189,10 @@ Each rank offers one candidate in a fixed order: self-refresh or power-down exit
 self-refresh exit, a forced refresh, a late poll, an owed refresh that can go now, a due poll, self-refresh
 entry, power-down entry and refresh taken as credit. The arbiter takes forced candidates first, then owed
 refreshes, then the rest in round robin, so an unforced poll never stands in front of an owed refresh of any
-rank. Power-down entry keeps its place ahead of refresh that is not forced.
+rank. Power-down entry keeps its place ahead of refresh that is not forced. A forced refresh is held until
+the scheduler takes it, but only while its rank still offers a forced candidate, so one raised by a switch
+wait does not outlive the wait. A forced poll is picked again every cycle and can give way to a forced
+refresh, because an MRR can wait long for the data bus under a stream of writes.
 
 The device may report a hotter MR4 code at any poll, and the scheduler cannot know it before the data is back.
 The refresh unit therefore asks for derating from the first poll request until the results of the rank's

@@ -692,8 +692,9 @@ Refresh
 ~~~~~~~
 
 Each rank has a refresh interval timer (``refi`` in all-bank mode, ``refi_pb`` in per-bank mode) scaled by
-the MR4 table. A rate that shortens the interval cuts a running count to the new interval at once. Each expiry
-adds one unit of debt. A REFpb pays one unit, and a REFab pays one unit in all-bank mode. In per-bank mode a
+the MR4 table. A rate that shortens the interval cuts a running count to the new interval at once. A set-point
+change ends the running interval at once, which adds one unit of debt, because a count in cycles of the old
+clock cannot be carried over. Each expiry adds one unit of debt. A REFpb pays one unit, and a REFab pays one unit in all-bank mode. In per-bank mode a
 REFab pays up to eight units but never takes the debt below zero. Refresh is postponed while the rank is busy
 until the debt reaches ``POSTPONE_MAX``, when it becomes forced, and is pulled in when the whole rank is idle
 down to a debt of -``PULLIN_MAX``. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
@@ -716,7 +717,8 @@ the shorter interval counts. At equal scale the higher code counts.
 An unforced poll never delays an owed refresh. It is not offered to the scheduler while any rank of the
 channel offers a refresh that pays debt above zero, that is an owed REFpb to a bank with no queued request in
 per-bank mode, an owed REFab to an idle rank in all-bank mode, or the refresh that pays debt before
-self-refresh entry. A forced poll goes ahead of refresh that is not forced.
+self-refresh entry. A forced poll goes ahead of refresh that is not forced, and it gives way to a forced
+refresh of any rank of the channel while it waits for the scheduler.
 
 Derating
 ~~~~~~~~
@@ -784,14 +786,16 @@ its ranks, while *E* follows the new rate.
 While an event waits, every rank whose debt is above max(*T* - 1, -``PULLIN_MAX``) refreshes as forced. It
 issues REFab in all-bank mode. In per-bank mode it issues REFab while its debt is above zero, each paying up
 to eight units, and REFpb below that. A rank that has become ready stays ready for the rest of the wait when
-*L* is below *I*. The wait starts in the cycle in which the event is the next to be dispatched and the
-sequencer is idle. Each forced refresh of the wait issues within *L* cycles of the later of that cycle and the
-channel's previous forced refresh or forced MR4 poll. The event is therefore dispatched within *n* x *L* + 8
-cycles of the start of the wait, where *n* is the largest number of forced refreshes that one channel needs.
-In all-bank mode that is, summed over the channel's ranks, the debt less *T* at the start of the wait plus
-one, plus the expiries during the wait. In per-bank mode it is one REFab for each started eight units of
-debt above zero, and one REFpb for each unit from zero down to max(*T* - 1, -``PULLIN_MAX``), summed over the
-ranks. A high-priority read that meets these forced refreshes is counted as meeting a frequency switch.
+*L* is below *I*. A forced refresh that the wait raised and that has not issued when the event is dispatched
+is withdrawn, unless the rank's debt has reached ``POSTPONE_MAX``. The wait starts in the cycle in which the
+event is the next to be dispatched and the sequencer is idle. Each forced refresh of the wait issues within
+*L* cycles of the later of that cycle and the channel's previous forced refresh or forced MR4 poll. The event
+is therefore dispatched within *n* x *L* + 8 cycles of the start of the wait, where *n* is the largest number
+of forced refreshes that one channel needs. In all-bank mode that is, summed over the channel's ranks, the
+debt less *T* at the start of the wait plus one, plus the expiries during the wait. In per-bank mode it is one
+REFab for each started eight units of debt above zero, and one REFpb for each unit from zero down to
+max(*T* - 1, -``PULLIN_MAX``), summed over the ranks. A high-priority read that meets these forced refreshes is
+counted as meeting a frequency switch.
 
 Dispatch keeps the debt of every rank below ``POSTPONE_MAX`` until the script's first refresh of the rank, so
 no REF_OVERDUE is raised on the way, when these conditions hold:
