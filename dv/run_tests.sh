@@ -52,7 +52,9 @@ failed=0
 known_failed=0
 while read -r verdict name seed _; do
   listed=0
-  if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+  # a known-issue line names a test and, when its second word is a number, one seed of it
+  if [ -f "$known" ] && { grep -qE "^$name $seed( |$)" "$known" \
+      || grep -E "^$name( |$)" "$known" | grep -qvE "^$name [0-9]+( |$)"; }; then
     listed=1
   fi
   if [ "$verdict" = PASS ]; then
