@@ -6,7 +6,10 @@ jobs=${JOBS:-4}
 sim=${SIM_CMD:?SIM_CMD is not set}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 root=$(pwd)
-out="$root/$build/mutants"
+case $build in
+  /*) out="$build/mutants" ;;
+  *) out="$root/$build/mutants" ;;
+esac
 mkdir -p "$out"
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 
