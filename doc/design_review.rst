@@ -79,8 +79,45 @@ I2    A high-priority or over-age CAS is starved by best-effort    high     Whil
       CAS to the other rank, each of which restarts tRTRS.                  are held.
 I3    Two high-priority entries to different rows of one bank      high     A PRE waits while unblocked high-priority row hits remain on ``sched_hp``
       thrash: each PRE closes the row the other has just opened.            its bank.
-I4    The age escape deadlocks when the over-age entry waits on a  high     Only unblocked over-age entries start or keep the escape.    no directed test
+I4    The age escape deadlocks when the over-age entry waits on a  high     Only unblocked over-age entries start or keep the escape.    ``sched_escape_blocked``
       high-priority read, which the escape holds back.
-I5    The write turn never ends when every queued write is         high     Turns count only unblocked entries.                          no directed test
+I5    The write turn never ends when every queued write is         high     Turns count only unblocked entries.                          ``sched_turn_blocked``
       blocked, so the reads they wait on never issue.
+===== ============================================================ ======== ============================================================ ========================================
+
+Review of the controller as built
+---------------------------------
+
+A read of the built RTL, specification and tests found the faults below. The specification and the
+reference model now state each outcome.
+
+===== ============================================================ ======== ============================================================ ========================================
+Case  Failing case                                                 Severity Fix                                                          Covered by
+===== ============================================================ ======== ============================================================ ========================================
+B1    A port that issues only best-effort reads stops at 28        high     The AR table has 36 entries. A best-effort read is taken     ``axi_fe_outstanding``,
+      outstanding reads, because four entries are kept for the              while the port holds fewer than 32 reads, a high-priority    ``ar_outstanding_hp``
+      high-priority class.                                                  read while any entry is free.
+B2    A switch script that faults after its swap mark keeps the    high     The fault answers the request with ``fc_rsp_valid`` and      ``fault_after_swap_rsp``,
+      buses and never answers its request, so the requester hangs.          ``fc_rsp_fault``, and a request from ``SEQ_CTRL.FC_REQ``     ``fault_after_swap_reg``,
+                                                                            with FC_ABORT and SEQ_FAULT. A request waiting behind it is  ``seq_fault_hold``
+                                                                            answered after the recovery script.
+B3    A controller reset during a switch leaves the PHY's view of  medium   ``phy_init_freq`` is 0 in reset, a handshake starts only     ``reset_switch_*``, ``reset_phyupd_*``,
+      the handshake and the set point undefined, and a PHY update           with the PHY at rest, and after reset only a software start  ``seq_reset_phyupd``
+      raised during reset can be served before initialization.              is dispatched until the first one has been.
+B4    The synthesis estimate leaves 41 ps at 1875 ps, too little   medium   Registers on the worst paths (address-map decode, write-beat ``make synth``, ``latency``
+      to survive placement and routing.                                     map, R order lists, write-latency wheel, slot decode, APB
+                                                                            read data). Synthesis keeps a 150 ps setup reserve.
+B5    A switch dispatched while a rank sits at the postpone limit  high     No switch is dispatched while a rank is near the limit, and  ``modes_mixed`` seed 3,
+      runs past the limit before the script's refresh.                      the refresh unit pays the debt down while a switch waits.    ``switch_near_limit``,
+                                                                                                                                         ``refresh_switch_wait``, ``seq_switch_ok``
+B6    An ACT just before an MR4 poll and a CAS or PRE just after a high     Running timers are extended by the derate adders when        ``derate_pairs``, ``derate_edges``
+      hotter result are spaced by non-derated values.                       derating turns on, and derating stays on while any poll of
+                                                                            the rank is in flight.
+B7    An unforced MR4 poll waiting for a gap holds back an owed    medium   An owed refresh goes ahead of an unforced poll, and a        ``refresh_poll_yield``,
+      refresh of its rank and of the other rank.                            forced refresh takes the place of a waiting forced poll.     ``mr4_poll_refresh``
+B8    In the two cycles after a high-priority read arrives or      high     High-priority CAS wants are registered per rank, and the     ``sched_hp_row``, ``sched_hp_cas``,
+      after its ACT or PRE, a best-effort command can pass and              pick stage keeps a high-priority ACT or PRE for two cycles,  ``hp_*``, ``regress`` with ``+HP_BOUND``
+      restart a timer the read waits on, missing the bound.                 so best-effort commands that would restart its timers wait.
+B9    Script RD, WR, MWR and two-rank MRR words had no test of     low      Tests added.                                                 ``seq_illegal_*``, ``seq_illegal_cas``
+      the fault they raise.
 ===== ============================================================ ======== ============================================================ ========================================
