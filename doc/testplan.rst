@@ -81,8 +81,8 @@ Data-bus use
 
 The test ``bandwidth_stream`` measures the data bus on 2 KB sequential reads at set point 0 in the reset modes
 (x16, one rank, all-bank refresh). Each port streams through a 128 KB region of its own, which is first
-written with full 2 KB bursts. The regions start two banks and 32 rows apart, so the ports work on
-different banks at any time. The stream starts once ``Q_STATUS`` shows the write queues empty, so no write
+written with full 2 KB bursts. The regions start two banks and 32 rows apart, so the ports mostly work
+on different banks. The stream starts once ``Q_STATUS`` shows the write queues empty, so no write
 turn falls in it. Each port is then given all of its reads at once (64 by default, ``+READS``) and takes R
 without delay, so it keeps 32 reads outstanding and the queues stay full.
 
@@ -133,6 +133,11 @@ ready rate of each port to 100, 80, 50 or 20 % and the limit of outstanding tran
 of the high-priority reads always takes R at once, and the pacing changes only while no high-priority read is
 in flight, because a slow R on its own port would count against the controller.
 
+MR4 polling is turned on after the prefill. The test ``regress_write_stream`` runs the prefill with polling
+already on (every 128 cycles), so that 64 full 2 KB writes from all three ports arrive back to back while polls
+are due, in the mode its plusargs choose. The device model must then see no more than eight refreshes
+postponed.
+
 The reference model checks every response and every read byte, and the timing monitor and the device models
 check every command. The high-priority bound checker runs (``+HP_BOUND``) in per-bank refresh mode, for which
 the bound is specified. It is left off in all-bank mode, where a high-priority read can wait for tRFCab. At
@@ -143,17 +148,18 @@ specified.
 Each probe is compared against the bound of the set point at which it was accepted, its unloaded latency plus
 tRC, tRFCpb and 16 cycles of that set point's bank, and the worst probe per set point is printed as
 ``regress_hp_latency_spN``. A probe is left out when a switch or a self-refresh request overlaps it, or when an
-SRX falls before its end and less than tXSR, eight times tpbR2pbR, tRFCab and tRFCpb before its start, because
-the specification excludes these cases. A self-refresh request waits until no probe is in flight, and no probe
+SRX falls before its end and less than tXSR + 8 tpbR2pbR + tRFCab + tRFCpb before its start, because the
+specification excludes these cases. A self-refresh request waits until no probe is in flight, and no probe
 is sent until 1,000 cycles after the request is cleared, because a rank held in self-refresh stops its reads.
 The figure is a check in per-bank refresh mode, for which the bound is specified. In all-bank mode it is
 printed with ``_all_bank`` in its name and does not decide the test.
 
-Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each. ``make regress`` runs
+Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, and two rows run
+``regress_write_stream`` in per-bank refresh mode. ``make regress`` runs
 seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that
 passed and the seeds that failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or
-nine seeds. Its logs are in
-``build/regress``. MR4 rate changes, PHY and controller updates and resets are left to their directed tests.
+nine seeds. Its logs are in ``build/regress``. MR4 rate changes, PHY and controller updates and resets are
+left to their directed tests.
 
 Cover points
 ------------

@@ -17,11 +17,11 @@ bit regress_hp_busy;
 int regress_hp_port;
 int regress_max_open;
 
-// a switch or a self-refresh request in progress, and a count of them that a probe compares
+// switch or self-refresh in progress
 bit regress_disturbed;
 int regress_disturb_count;
 
-// high-priority probes against the bound of the set point they ran at
+// high-priority probes per set point
 longint hp_alone[NUM_SP];
 longint hp_worst[NUM_SP];
 int     hp_probes[NUM_SP];
@@ -40,7 +40,7 @@ function automatic longint regress_slack(int sp);
   return longint'(tim_bank[sp].rc) + longint'(tim_bank[sp].rfc_pb) + 16;
 endfunction
 
-// mode from plusargs, else from the seed
+// mode from plusargs or seed
 task automatic regress_mode();
   if (!$value$plusargs("SP=%d", regress_sp)) regress_sp = $urandom_range(0, NUM_SP - 1);
   if (!$value$plusargs("BYTE=%d", regress_byte)) regress_byte = $urandom_range(0, 1);
@@ -62,7 +62,7 @@ task automatic regress_mode();
   end
 endtask
 
-// one chunk-aligned read of a chunk that was written, kept inside its 4 KB page
+// written chunk inside its 4 KB page
 function automatic logic [AXI_ADDR_W-1:0] regress_chunk_addr(int len);
   longint bytes;
   longint page;
@@ -71,7 +71,7 @@ function automatic logic [AXI_ADDR_W-1:0] regress_chunk_addr(int len);
   return REGRESS_BASE + AXI_ADDR_W'(page + ($urandom % (4096 - bytes + 1)) / CHUNK_BYTES * CHUNK_BYTES);
 endfunction
 
-// the best of three lone one-chunk reads to precharged banks at the active set point
+// best of three lone reads
 task automatic regress_unloaded();
   fly_tb_txn t;
   longint best;
@@ -88,7 +88,7 @@ task automatic regress_unloaded();
            best + regress_slack(active_sp));
 endtask
 
-// full 2 KB writes over the traffic region
+// 2 KB writes over the region
 task automatic regress_prefill();
   for (longint a = 0; a < REGRESS_SPAN; a += 2048) begin
     send(make(int'((a / 2048) % NUM_PORTS), 1, REGRESS_BASE + AXI_ADDR_W'(a), 127));
@@ -96,7 +96,7 @@ task automatic regress_prefill();
   wait_done();
 endtask
 
-// a best-effort burst of any kind, one in twenty an error burst
+// best-effort burst, some with errors
 function automatic fly_tb_txn regress_be_txn();
   fly_tb_txn t;
   int kind;
@@ -121,7 +121,8 @@ function automatic fly_tb_txn regress_be_txn();
   return t;
 endfunction
 
-// R, B and W pacing per port; the probe port takes R at once so that the probes measure the controller
+// pacing per port
+// The probe port takes R at once, so the probes measure the controller alone.
 function automatic void regress_pacing();
   int choices[4] = '{100, 80, 50, 20};
   regress_hp_port = $urandom_range(NUM_PORTS - 1);
@@ -133,7 +134,7 @@ function automatic void regress_pacing();
   regress_max_open = $urandom_range(8, 64);
 endfunction
 
-// best-effort stream of count transactions
+// best-effort stream
 task automatic regress_be_stream(input int count);
   for (int n = 0; n < count; n++) begin
     while (regress_be_pause) @(posedge clk);
@@ -142,7 +143,7 @@ task automatic regress_be_stream(input int count);
   end
 endtask
 
-// srx within the window of a probe, or early enough that its owed refresh can reach the probe
+// SRX close enough to reach a probe
 function automatic bit regress_near_srx(fly_tb_txn t, int sp);
   longint reach;
   reach = longint'(tim_bank[sp].xsr) + 8 * longint'(tim_bank[sp].pbr2pbr) + longint'(tim_bank[sp].rfc_ab) +
@@ -153,7 +154,7 @@ function automatic bit regress_near_srx(fly_tb_txn t, int sp);
   return 0;
 endfunction
 
-// one high-priority read at a time: mostly one-chunk probes that are measured, some of any kind
+// high-priority reads, one at a time
 task automatic regress_hp_stream();
   fly_tb_txn t;
   bit probe;
@@ -199,7 +200,8 @@ task automatic regress_hp_stream();
   end
 endtask
 
-// a legal value for a register written under traffic; QOS_THR stays above the best-effort classes
+// legal values under traffic
+// QOS_THR stays at 8 or more, above every best-effort QoS.
 function automatic logic [31:0] regress_reg_value(logic [APB_ADDR_W-1:0] addr);
   int wr_hi;
   case (addr)
@@ -220,7 +222,7 @@ function automatic logic [31:0] regress_reg_value(logic [APB_ADDR_W-1:0] addr);
   endcase
 endfunction
 
-// allowed writes read back, refused ones answer PSLVERR and change nothing
+// register writes under traffic
 task automatic regress_reg_writes();
   logic [APB_ADDR_W-1:0] allowed[$] = '{REG_SCHED0, REG_SCHED1, REG_REF, REG_PWR, REG_IRQ_ENABLE};
   logic [TBANK_WORDS-1:0][31:0] words;
@@ -254,7 +256,8 @@ task automatic regress_reg_writes();
   end
 endtask
 
-// a switch to another set point, from the port or the register; a rank in self-refresh makes the script abort
+// switch to another set point
+// A rank in self-refresh makes the script abort.
 task automatic regress_switch();
   longint duration;
   bit abort;
@@ -271,7 +274,8 @@ task automatic regress_switch();
   regress_disturbed = 0;
 endtask
 
-// self-refresh by request with traffic going on; probes wait because a held rank stops their reads
+// self-refresh by request
+// Probes wait, because a rank held in self-refresh stops their reads.
 task automatic regress_self_refresh();
   logic [31:0] mask;
   regress_hp_pause = 1;
@@ -289,7 +293,7 @@ task automatic regress_self_refresh();
   regress_hp_pause = 0;
 endtask
 
-// events one at a time until the stream ends
+// events, one at a time
 task automatic regress_events(input bit with_events);
   while (regress_running) begin
     repeat ($urandom_range(300, 1500)) @(posedge clk);
@@ -299,7 +303,7 @@ task automatic regress_events(input bit with_events);
       2: regress_self_refresh();
       3, 4: regress_reg_writes();
       5: begin
-        // an idle gap, for power-down and idle self-refresh
+        // idle gap for power-down and idle self-refresh
         regress_be_pause = 1;
         regress_pauses++;
         repeat ($urandom_range(200, 2000)) @(posedge clk);
@@ -331,7 +335,7 @@ task automatic test_regress();
   reg_write(REG_CTRL, 32'h1);
   regress_prefill();
 
-  // unloaded latency at every set point, the home set point last
+  // unloaded latency per set point, home last
   for (int sp = 0; sp < NUM_SP; sp++) if (sp != regress_sp) order.push_back(sp);
   order.push_back(regress_sp);
   foreach (order[i]) begin
@@ -345,7 +349,7 @@ task automatic test_regress();
   end
   check_active_sp(regress_sp);
 
-  // mr4 polling from here on, the register writes below change its interval
+  // mr4 polling on
   if (!$value$plusargs("MR4=%d", mr4_interval)) mr4_interval = 8;
   reg_write(REG_REF, {16'(mr4_interval), 16'h0028});
   regress_pacing();
@@ -361,23 +365,26 @@ task automatic test_regress();
   wait_done(40000);
   reg_write(REG_PWR_CTRL, 32'h0);
 
-  // the controller ends as it should
+  // end state
   begin
     logic [31:0] status;
     reg_read(REG_STATUS, status);
     if (status[3]) tb_error($sformatf("sequencer halted: STATUS %h", status));
-    if (int'(status[1:0]) != active_sp) tb_error($sformatf("STATUS.ACTIVE_SP %0d, expected %0d", status[1:0], active_sp));
+    if (int'(status[1:0]) != active_sp) begin
+      tb_error($sformatf("STATUS.ACTIVE_SP %0d, expected %0d", status[1:0], active_sp));
+    end
     reg_read(REG_IRQ_STATUS, status);
     if (status[IRQ_SEQ_FAULT]) tb_error("SEQ_FAULT raised");
     if (status[IRQ_FC_ABORT] && regress_aborts == 0) tb_error("FC_ABORT raised with no aborted switch");
   end
-  $display("regress: %0d transactions, %0d switches (%0d aborted), %0d self-refresh requests, %0d register writes, %0d idle gaps",
-           completed(), regress_switches, regress_aborts, regress_sr_requests, regress_reg_count, regress_pauses);
-  $display("regress: %0d bytes checked, %0d high-priority probes excluded by a switch or self-refresh", 
-           ref_model.bytes_checked, hp_excluded);
+  $display("regress: %0d transactions, %0d switches (%0d aborted), %0d self-refresh requests", completed(),
+           regress_switches, regress_aborts, regress_sr_requests);
+  $display("regress: %0d register writes, %0d idle gaps, %0d bytes checked", regress_reg_count, regress_pauses,
+           ref_model.bytes_checked);
+  $display("regress: %0d high-priority probes left out for a switch or a self-refresh", hp_excluded);
   if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
 
-  // high-priority bound per set point; the specification states it for per-bank refresh
+  // high-priority bound per set point, a check only in per-bank refresh mode
   for (int sp = 0; sp < NUM_SP; sp++) begin
     if (hp_probes[sp] == 0) continue;
     $display("set point %0d: %0d probes, worst %0d cycles", sp, hp_probes[sp], hp_worst[sp]);
@@ -389,6 +396,27 @@ task automatic test_regress();
     end
   end
   foreach (hp_miss_log[i]) $display("high-priority bound missed: %s", hp_miss_log[i]);
+endtask
+
+// back-to-back 2 KB writes with mr4 polling
+task automatic test_regress_write_stream();
+  int mr4_interval;
+  int refreshes[NUM_CH];
+  longint start;
+  if (!$value$plusargs("MR4=%d", mr4_interval)) mr4_interval = 8;
+  regress_mode();
+  bring_up(0);
+  reg_write(REG_REF, {16'(mr4_interval), 16'h0028});
+  reg_write(REG_CTRL, 32'h1);
+  for (int ch = 0; ch < NUM_CH; ch++) refreshes[ch] = cmd_count[ch][CMD_REFAB] + cmd_count[ch][CMD_REFPB];
+  start = cycle;
+  regress_prefill();
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    refreshes[ch] = cmd_count[ch][CMD_REFAB] + cmd_count[ch][CMD_REFPB] - refreshes[ch];
+    $display("ch%0d: %0d refresh commands in %0d cycles of writes", ch, refreshes[ch], cycle - start);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) send(make(p, 0, REGRESS_BASE + AXI_ADDR_W'(p * 2048), 127));
+  wait_done();
 endtask
 
 // data-bus use on a stream of 2 KB sequential reads
@@ -441,14 +469,14 @@ task automatic test_bandwidth_stream();
   bring_up();
   set_pacing(100, 100, 100);
 
-  // each port streams through its own region, two banks and a few rows apart from the next port
+  // region per port, two banks and 32 rows apart
   for (int p = 0; p < NUM_PORTS; p++) base[p] = 34'h0100_0000 + AXI_ADDR_W'(p) * 34'h0010_2000;
   for (int n = 0; n < reads_per_port; n++) begin
     for (int p = 0; p < NUM_PORTS; p++) send(make(p, 1, base[p] + AXI_ADDR_W'(n * 2048), 127, 4, BURST_INCR, n % 4));
   end
   wait_done(200000);
 
-  // the writes drain before the stream starts, so that no write turn falls in the window
+  // writes drain first, so no write turn falls in the window
   do begin
     repeat (200) @(posedge clk);
     reg_read(REG_Q_STATUS, q_status);
@@ -484,7 +512,7 @@ task automatic test_bandwidth_stream();
       continue;
     end
 
-    // cycles under the tRFC of a refresh, inside the window
+    // refresh cycles inside the window
     refreshes = 0;
     foreach (stream_ref_start[ch][i]) begin
       if (stream_ref_start[ch][i] > stream_last[ch] || stream_ref_end[ch][i] <= stream_first[ch]) continue;
@@ -521,6 +549,7 @@ task automatic run_test_regress(input string name, output bit found);
   found = 1'b1;
   case (name)
     "regress": test_regress();
+    "regress_write_stream": test_regress_write_stream();
     "bandwidth_stream": test_bandwidth_stream();
     default: found = 1'b0;
   endcase
