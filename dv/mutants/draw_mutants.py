@@ -75,12 +75,15 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="unit=test=count, the unit's files are rtl/<unit>*.sv without checkers")
     parser.add_argument("--seed", default="fernley")
+    parser.add_argument("--first-id", type=int, default=1)
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in existing[1:]}
-    next_id = len(existing[1:]) + 1
+    # ids of rows that left the table are never given again, so a draw may start past the highest id left
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing[1:]), default=0) + 1
+    next_id = max(next_id, args.first_id)
     rows = []
     for spec in args.unit:
         unit, test, count = spec.split("=")

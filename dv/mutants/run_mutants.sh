@@ -31,7 +31,7 @@ run_one_test() {
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "TIMEOUT"
-  elif [ $rc -ne 0 ] && grep -qE '^[^ ]+:[0-9]+: error:' "$log"; then
+  elif [ $rc -ne 0 ] && grep -qE '^[^ ]+(:[0-9]+)*: error:' "$log"; then
     echo "BUILDERR"
   elif [ $rc -ne 0 ] || ! grep -q "TEST $name PASSED" "$log"; then
     echo "KILLED"
@@ -46,7 +46,8 @@ run_row() {
   local dir="$out/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$dir/"
+  # the testbench file lists also read the concurrent forms of the proofs
+  cp -r "$root/rtl" "$root/dv" "$root/formal" "$dir/"
   python3 "$root/dv/mutants/apply_mutant.py" "$root/$table" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
   local verdict=SURVIVED test result
   for test in ${tests//,/ }; do
