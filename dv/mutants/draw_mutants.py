@@ -76,6 +76,8 @@ def main():
                         help="unit=test=count, the unit's files are rtl/<unit>*.sv without checkers")
     parser.add_argument("--seed", default="fernley")
     parser.add_argument("--first-id", type=int, default=1)
+    parser.add_argument("--alternate-odd", action="store_true",
+                        help="give the odd row of an odd share to control and data in turn, so the draw splits evenly")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -85,6 +87,7 @@ def main():
     next_id = max((int(r.split("\t")[0][1:]) for r in existing[1:]), default=0) + 1
     next_id = max(next_id, args.first_id)
     rows = []
+    odd_units = 0
     for spec in args.unit:
         unit, test, count = spec.split("=")
         files = sorted(p for p in pathlib.Path("rtl").glob(f"{unit}*.sv") if not p.name.endswith(("_chk.sv", "_if.sv")))
@@ -94,6 +97,9 @@ def main():
                 if (str(path), str(number)) not in taken:
                     pool[kind].append((str(path), number, kind, old, new, code))
         half = int(count) // 2
+        if args.alternate_odd and int(count) % 2:
+            half += odd_units % 2
+            odd_units += 1
         drawn = shuf(pool["control"], int(count) - half, args.seed + unit + "c")
         drawn += shuf(pool["data"], half, args.seed + unit + "d")
         for path, number, kind, old, new, code in drawn:

@@ -11,6 +11,10 @@ case $build in
   *) out="$root/$build/mutants" ;;
 esac
 mkdir -p "$out"
+case $table in
+  /*) ;;
+  *) table="$root/$table" ;;
+esac
 [ -f "$table" ] || { echo "missing $table"; exit 1; }
 
 run_one_test() {
@@ -48,7 +52,7 @@ run_row() {
   mkdir -p "$dir"
   # the testbench file lists also read the concurrent forms of the proofs
   cp -r "$root/rtl" "$root/dv" "$root/formal" "$dir/"
-  python3 "$root/dv/mutants/apply_mutant.py" "$root/$table" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
+  python3 "$root/dv/mutants/apply_mutant.py" "$table" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
   local verdict=SURVIVED test result
   for test in ${tests//,/ }; do
     result=$(run_one_test "$dir" "$test")
