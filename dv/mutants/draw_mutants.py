@@ -76,8 +76,8 @@ def main():
                         help="unit=test=count, the unit's files are rtl/<unit>*.sv without checkers")
     parser.add_argument("--seed", default="fernley")
     parser.add_argument("--first-id", type=int, default=1)
-    parser.add_argument("--alternate-odd", action="store_true",
-                        help="give the odd row of an odd share to control and data in turn, so the draw splits evenly")
+    parser.add_argument("--balance", action="store_true",
+                        help="give the odd row of an odd share to the class with fewer rows drawn so far")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -87,7 +87,7 @@ def main():
     next_id = max((int(r.split("\t")[0][1:]) for r in existing[1:]), default=0) + 1
     next_id = max(next_id, args.first_id)
     rows = []
-    odd_units = 0
+    drawn_of = {"control": 0, "data": 0}
     for spec in args.unit:
         unit, test, count = spec.split("=")
         files = sorted(p for p in pathlib.Path("rtl").glob(f"{unit}*.sv") if not p.name.endswith(("_chk.sv", "_if.sv")))
@@ -97,11 +97,20 @@ def main():
                 if (str(path), str(number)) not in taken:
                     pool[kind].append((str(path), number, kind, old, new, code))
         half = int(count) // 2
-        if args.alternate_odd and int(count) % 2:
-            half += odd_units % 2
-            odd_units += 1
-        drawn = shuf(pool["control"], int(count) - half, args.seed + unit + "c")
+        if args.balance and int(count) % 2:
+            half += int(drawn_of["control"] > drawn_of["data"])
+        control = int(count) - half
+
+        # a unit short of lines of one class takes the rest from the other
+        control = min(control, len(pool["control"]))
+        half = min(int(count) - control, len(pool["data"]))
+        control = min(int(count) - half, len(pool["control"]))
+        if control + half < int(count):
+            sys.exit(f"{unit}: {count} rows asked, {control + half} lines left to draw from")
+        drawn = shuf(pool["control"], control, args.seed + unit + "c")
         drawn += shuf(pool["data"], half, args.seed + unit + "d")
+        drawn_of["control"] += control
+        drawn_of["data"] += half
         for path, number, kind, old, new, code in drawn:
             rows.append(f"m{next_id:02d}\t{path}\t{number}\t{kind}\t{code.strip()}\t{code.strip().replace(old, new, 1)}\t{test}")
             next_id += 1
