@@ -135,6 +135,9 @@ The pick stage also masks candidates by these rules:
 * A PRE waits while unblocked high-priority row hits remain on its bank.
 * A best-effort PRE waits while row hits of the current turn remain on its bank.
 * A forced refresh holds new ACTs and CAS off the banks it needs.
+* A forced MR4 poll holds every CAS and forward of the channel and every command to its rank, once the
+  eligibility stage shows its rank awake and free of rank timers. Each write would restart tWTR, so a write
+  stream could otherwise hold the MRR back until the stream ends.
 * An unforced refresh-unit request waits while a high-priority request is queued on its rank.
 
 The rule masks are registered from the eligibility stage, so they show an entry's needs two cycles after the

@@ -720,6 +720,12 @@ per-bank mode, an owed REFab to an idle rank in all-bank mode, or the refresh th
 self-refresh entry. A forced poll goes ahead of refresh that is not forced, and it gives way to a forced
 refresh of any rank of the channel while it waits for the scheduler.
 
+While a forced poll waits and its rank is awake with no refresh, MRR, MRW, precharge-all or exit time
+running, no RD, WR, MWR or forward of the channel and no other command to that rank reaches the PHY, from the
+second cycle after the request on. The poll therefore issues within max(``ccd``, ``wtr``, ``rtrs``) + 2 cycles
+of the later of its request and the end of those times, unless it gives way to a forced refresh or the
+sequencer owns the bus.
+
 Derating
 ~~~~~~~~
 

@@ -126,6 +126,7 @@ module fly_sched
   logic                                    ref_prep;
   logic                                    ref_starts;
   logic                                    ref_forced;
+  logic                                    ref_poll;
   phy_cmd_t                                ref_cmd;
   cmd_e                                    ref_req_cmd;
   logic     [   RANK_W-1:0]                ref_req_rank;
@@ -205,6 +206,7 @@ module fly_sched
       .ref_prep_q    (ref_prep),
       .ref_starts_q  (ref_starts),
       .ref_forced_q  (ref_forced),
+      .ref_poll_q    (ref_poll),
       .ref_cmd_q     (ref_cmd),
       .ref_req_cmd_q (ref_req_cmd),
       .ref_req_rank_q(ref_req_rank),
@@ -400,6 +402,7 @@ module fly_sched
       .ref_prep(ref_prep),
       .ref_starts(ref_starts),
       .ref_forced(ref_forced),
+      .ref_poll(ref_poll),
       .ref_cmd(ref_cmd),
       .ref_same(ref_same),
       .seq_want(seq_want),

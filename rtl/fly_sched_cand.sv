@@ -52,6 +52,8 @@ module fly_sched_cand
     // mode
     input logic traffic_ok,
     input logic ref_block,
+    input logic poll_block,
+    input logic [NUM_RANKS-1:0] poll_cs,
     input logic write_turn,
     input logic escape,
 
@@ -112,6 +114,7 @@ module fly_sched_cand
 
       blocked = shadow;
       blocked = blocked || ((act[i] || cas[i]) && ref_block && ref_target[i]);
+      blocked = blocked || (poll_block && (cas[i] || fwd[i] || poll_cs[r]));
       blocked = blocked || (!free && act[i] && hp_act[i]);
       blocked = blocked || (!free && cas[i] && hp_pre[i]);
       // a cas on another rank restarts trtrs, so hold them while a

@@ -78,6 +78,7 @@ module fly_sched_elig
     output logic                  ref_prep_q,
     output logic                  ref_starts_q,
     output logic                  ref_forced_q,
+    output logic                  ref_poll_q,
     output phy_cmd_t              ref_cmd_q,
     output cmd_e                  ref_req_cmd_q,
     output logic     [RANK_W-1:0] ref_req_rank_q,
@@ -333,6 +334,7 @@ module fly_sched_elig
       ref_prep_q     <= 1'b0;
       ref_starts_q   <= 1'b0;
       ref_forced_q   <= 1'b0;
+      ref_poll_q     <= 1'b0;
       ref_cmd_q      <= '0;
       ref_req_cmd_q  <= CMD_NOP;
       ref_req_rank_q <= '0;
@@ -383,6 +385,8 @@ module fly_sched_elig
       ref_prep_q <= ref_prep;
       ref_starts_q <= ref_starts;
       ref_forced_q <= ref_forced;
+      ref_poll_q <= ref_valid && ref_forced && (ref_cmd == CMD_MRR) && mrw_ok[ref_rank]
+                 && !ref_rank_pd[ref_rank] && !ref_rank_sr[ref_rank];
       ref_cmd_q <= ref_phy;
       ref_req_cmd_q <= ref_cmd;
       ref_req_rank_q <= ref_rank;

@@ -56,6 +56,7 @@ module fly_sched_pick
     input logic                                    ref_prep,
     input logic                                    ref_starts,
     input logic                                    ref_forced,
+    input logic                                    ref_poll,
     input phy_cmd_t                                ref_cmd,
     input logic                                    ref_same,
     input logic                                    seq_want,
@@ -186,6 +187,15 @@ module fly_sched_pick
   assign ref_block = ref_want && ref_same && ref_forced && ref_starts && !prev_ref_ack_q
                   && !(ref_starts && ref_hold) && !granted && !quiesce_req;
 
+  // a forced poll whose rank is awake and ready holds every cas and forward
+  // of the channel, and all traffic to its rank, because a write stream
+  // restarts twtr every two cycles and the mrr would wait for it to end
+  logic                 poll_block;
+  logic [NUM_RANKS-1:0] poll_cs;
+
+  assign poll_block = ref_poll && ref_same && !prev_ref_ack_q && !granted && !quiesce_req;
+  assign poll_cs = ref_cmd.cs;
+
   // a high-priority act or pre stands in for the rule masks until they show it
   logic                 hp_open_q;
   logic                 hp_row_q;
@@ -270,6 +280,8 @@ module fly_sched_pick
       .hp_row_late_bank(hp_row_bank_q),
       .traffic_ok      (traffic_ok),
       .ref_block       (ref_block),
+      .poll_block      (poll_block),
+      .poll_cs         (poll_cs),
       .write_turn      (write_turn),
       .escape          (escape),
       .hp_any          (rd_hp_any),
@@ -324,6 +336,8 @@ module fly_sched_pick
       .hp_row_late_bank(hp_row_bank_q),
       .traffic_ok      (traffic_ok),
       .ref_block       (ref_block),
+      .poll_block      (poll_block),
+      .poll_cs         (poll_cs),
       .write_turn      (write_turn),
       .escape          (escape),
       .hp_any          (wr_hp_any),
@@ -370,8 +384,8 @@ module fly_sched_pick
 
     // idle close sees queued requests three cycles late, so it also waits
     // while the rank has a high-priority cas to make
-    idle_cand = traffic_ok && idle_want && !hp_busy[idle_rank] &&
-        !shadowed(NUM_RANKS'(1) << idle_rank, idle_bank, KIND_PRE);
+    idle_cand = traffic_ok && idle_want && !hp_busy[idle_rank] && !(poll_block && poll_cs[idle_rank])
+        && !shadowed(NUM_RANKS'(1) << idle_rank, idle_bank, KIND_PRE);
 
     wake_rank = '0;
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin

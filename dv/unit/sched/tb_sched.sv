@@ -175,12 +175,13 @@ module tb_sched;
   int full_rate;
   bit gen_on;
   bit one_rank;
+  bit one_row;
 
   function automatic dram_addr_t random_addr();
     dram_addr_t a;
     a.rank = one_rank ? '0 : RANK_W'($urandom_range(0, NUM_RANKS - 1));
     a.bank = BANK_W'($urandom_range(0, NUM_BANKS - 1));
-    a.row  = ROW_W'($urandom_range(0, ROWS - 1));
+    a.row  = one_row ? '0 : ROW_W'($urandom_range(0, ROWS - 1));
     a.col  = COL_W'($urandom_range(0, 3));
     return a;
   endfunction
@@ -1232,6 +1233,64 @@ module tb_sched;
              wr_done_total, ref_issued - ref0);
   endtask
 
+  // a forced mr4 poll raised under a stream of full writes to both ranks
+  task automatic test_poll_writes();
+    int raised;
+    int acked;
+    int writes_before;
+    int writes_during;
+    int stream_start;
+    int limit;
+    rd_rate = 0;
+    wr_rate = 100;
+    hp_rate = 0;
+    full_rate = 100;
+    one_row = 1;
+    gen_on = 1;
+    for (int k = 0; k < 4; k++) begin
+      stream_start = wr_done_total;
+      repeat (300) @(posedge clk);
+      // the queue must keep the data bus busy with writes
+      if (wr_done_total - stream_start < 100) fail("write stream too thin");
+      wait ((!u_ref.req_valid) && (ref_gap == 0));
+      @(posedge clk);
+      #2;
+      poll_timer = 0;
+      u_ref.req_valid = 1'b1;
+      u_ref.req_cmd = CMD_MRR;
+      u_ref.req_rank = RANK_W'(k % NUM_RANKS);
+      u_ref.req_bank = '0;
+      u_ref.req_forced = 1'b1;
+      raised = cycle;
+      writes_before = wr_done_total;
+      acked = -1;
+      for (int n = 0; (n < 1000) && (acked < 0); n++) begin
+        @(posedge clk);
+        #2;
+        if (s_req_ack) acked = cycle;
+      end
+      writes_during = wr_done_total - writes_before;
+      // a write picked before the request reaches the eligibility stage
+      // still goes, and the mrr then waits wtr from it
+      limit = int'(tim.wtr);
+      if (int'(tim.ccd) > limit) limit = int'(tim.ccd);
+      if (int'(tim.rtrs) > limit) limit = int'(tim.rtrs);
+      limit = limit + 2;
+      $display("poll writes: %0d writes in 300 cycles, forced mrr to rank %0d taken after %0d cycles",
+               writes_before - stream_start, k % NUM_RANKS, acked - raised);
+      $display("poll writes: %0d writes issued while it waited", writes_during);
+      if (acked < 0) begin
+        fail("forced mrr never issued under the write stream");
+      end else if (acked - raised > limit) begin
+        fail($sformatf("forced mrr waited %0d cycles, limit %0d", acked - raised, limit));
+      end
+    end
+    gen_on = 0;
+    wait_drained(3000);
+    if (wr_done_total != wr_born_total) fail("writes lost");
+    if (mrr_seen < 4) fail("mrr tags missing");
+  endtask
+
   // power-down and self-refresh with quiesce on idle and loaded ranks
   task automatic test_power();
     refi_tb = 700;
@@ -1307,6 +1366,7 @@ module tb_sched;
     cas_cycles = 0;
     gen_on = 0;
     one_rank = 0;
+    one_row = 0;
     power_down_on = 0;
     self_refresh_on = 0;
     sr_entries = 0;
@@ -1339,6 +1399,7 @@ module tb_sched;
       "sched_idle_close": test_idle_close();
       "sched_traffic_off": test_traffic_off();
       "sched_power": test_power();
+      "sched_poll_writes": test_poll_writes();
       "sched_random": begin
         refi_tb = 700;
         test_random(1'b0);
