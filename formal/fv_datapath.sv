@@ -152,7 +152,7 @@ module fv_datapath
   ) u_prop (
     .clk          (clk),
     .rst_n        (rst_n),
-    .lat          (5'(tim_q.rddata_en) + 5'(tim_q.rdlat)),
+    .lat          (((tim_q.rddata_en == '0) ? 5'd1 : 5'(tim_q.rddata_en)) + 5'(tim_q.rdlat)),
     .issue_valid  (issue_valid),
     .issue_cmd    (issue_cmd),
     .issue_kind   (issue_kind),
@@ -185,11 +185,9 @@ module fv_datapath
 
   always_comb begin
     if (rst_n) begin
-      assume (tim_q.rddata_en >= 8'd1);
       assume (tim_q.rddata_en <= 8'(RDDATA_EN_MAX));
       assume (tim_q.rdlat >= 8'd1);
       assume (tim_q.rdlat <= 8'(RDLAT_MAX));
-      assume (tim_q.wrlat >= 8'd1);
       assume (tim_q.wrlat <= 8'(WRLAT_MAX));
       for (int c = 0; c < NUM_CH; c++) begin
         if (issue_valid[c]) begin

@@ -50,7 +50,8 @@ module fly_datapath_order_sva
   tag_t [NUM_CH-1:0][LINE-1:0] line_q;
   logic [9:0]                  lat;
 
-  assign lat = 10'(cfg.tim.rddata_en) + 10'(cfg.tim.rdlat);
+  // an rddata_en of 0 acts as 1
+  assign lat = ((cfg.tim.rddata_en == '0) ? 10'd1 : 10'(cfg.tim.rddata_en)) + 10'(cfg.tim.rdlat);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
