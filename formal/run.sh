@@ -49,6 +49,20 @@ proofs=(
   "sched_own_full  fly_sched.sby    own_full  full"
 )
 
+# FORMAL_ONLY lists name prefixes, for a run of some of the proofs
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  picked=()
+  for entry in "${proofs[@]}"; do
+    for prefix in $FORMAL_ONLY; do
+      if [[ $entry == "$prefix"* ]]; then
+        picked+=("$entry")
+        break
+      fi
+    done
+  done
+  proofs=("${picked[@]}")
+fi
+
 run_one() {
   local name=$1 sby=$2 task=$3 size=$4
   local pkg="$out/pkg/$size/fly_pkg.sv"
