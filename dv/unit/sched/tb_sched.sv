@@ -601,8 +601,14 @@ module tb_sched;
   int cas_cycles;
   int busy_from;
 
+  // A rise of derate reaches the timers at the next edge, and a command is picked an edge before it issues, so
+  // derated spacing is asked for from the third edge after the rise and no longer once derate falls.
+  logic [2:0] derate_hist;
+
+  always @(posedge clk) derate_hist <= {derate_hist[1:0], derate};
+
   function automatic int d(input int base, input int add);
-    return derate ? base + add : base;
+    return (derate && derate_hist[2]) ? base + add : base;
   endfunction
 
   task automatic need(input int now, input int since, input int gap, input string what);
@@ -902,6 +908,42 @@ module tb_sched;
     if (rd_at - act_at != int'(tim.rcd)) begin
       fail($sformatf("act to rd took %0d cycles, expected rcd %0d", rd_at - act_at, tim.rcd));
     end
+  endtask
+
+  // A read to a precharged bank whose ACT no rule holds back opens its row two edges after it enters, also
+  // when it enters just as a RD to another bank of the rank issues.
+  task automatic test_act_after_cas();
+    int act_at;
+    repeat (40) @(posedge clk);
+    #2;
+    rq_entry[0] = '0;
+    rq_entry[0].addr.bank = 3'd1;
+    rq_entry[0].addr.row = 18'd5;
+    rq_entry[0].slot = 4'd6;
+    rq_valid[0] = 1'b1;
+    rq_seq[0] = next_seq++;
+    rq_born[0] = cycle;
+    for (int k = 0; k < 60 && !(phy_cmd_valid && phy_cmd.cmd == CMD_RD); k++) begin
+      @(posedge clk);
+      #2;
+    end
+    if (!(phy_cmd_valid && phy_cmd.cmd == CMD_RD)) fail("first read did not issue");
+
+    rq_entry[1] = '0;
+    rq_entry[1].addr.bank = 3'd2;
+    rq_entry[1].addr.row = 18'd7;
+    rq_entry[1].slot = 4'd7;
+    rq_valid[1] = 1'b1;
+    rq_seq[1] = next_seq++;
+    rq_born[1] = cycle;
+    act_at = -1;
+    for (int k = 1; k <= 30; k++) begin
+      @(posedge clk);
+      #2;
+      if (phy_cmd_valid && (phy_cmd.cmd == CMD_ACT) && (phy_cmd.bank == 3'd2) && (act_at < 0)) act_at = k;
+    end
+    $display("act after cas: entry to act %0d edges", act_at);
+    if (act_at != 2) fail($sformatf("entry to act took %0d edges, expected 2", act_at));
   endtask
 
   // streaming row hits: one cas every two cycles
@@ -1390,6 +1432,7 @@ module tb_sched;
 
     unique case (test_name)
       "sched_latency": test_latency();
+      "sched_act_after_cas": test_act_after_cas();
       "sched_stream": test_stream();
       "sched_escape": test_escape();
       "sched_escape_blocked": test_escape_blocked();
@@ -1426,6 +1469,21 @@ module tb_sched;
       "sched_switch": begin
         refi_tb = 700;
         test_random(1'b1);
+      end
+      "sched_derate_edges": begin
+        refi_tb = 700;
+        tim.d_rcd = 7;
+        tim.d_ras = 7;
+        tim.d_rp = 7;
+        tim.d_rc = 7;
+        tim.d_rrd = 5;
+        fork
+          forever begin
+            repeat ($urandom_range(20, 200)) @(posedge clk);
+            @(negedge clk) derate = !derate;
+          end
+        join_none
+        test_random(1'b0);
       end
       default: fail({"unknown test ", test_name});
     endcase
