@@ -151,6 +151,9 @@ tRC, tRFCpb and 16 cycles of that set point's bank, and the worst probe per set 
 SRX falls before its end and less than tXSR + 8 tpbR2pbR + tRFCab + tRFCpb before its start, because the
 specification excludes these cases. A self-refresh request waits until no probe is in flight, and no probe
 is sent until 1,000 cycles after the request is cleared, because a rank held in self-refresh stops its reads.
+With the checker on, a switch waits in the same way and no high-priority read is sent until 200 cycles after
+its response. The checker cannot tell that a switch is pending, and the refresh paid down before the dispatch
+can hold a read for tRFCab. In all-bank mode high-priority reads run through the switches.
 The figure is a check in per-bank refresh mode, for which the bound is specified. In all-bank mode it is
 printed with ``_all_bank`` in its name and does not decide the test.
 

@@ -15,6 +15,7 @@ bit regress_be_pause;
 bit regress_hp_pause;
 bit regress_hp_busy;
 int regress_hp_port;
+bit regress_hp_bound;
 int regress_max_open;
 
 // switch or self-refresh in progress
@@ -263,6 +264,13 @@ task automatic regress_switch();
   bit abort;
   int sp;
   sp = (active_sp + $urandom_range(1, NUM_SP - 1)) % NUM_SP;
+
+  // The bound checker does not know that a switch is pending, so with the checker on no high-priority read
+  // overlaps a switch, which the bound excludes anyway.
+  if (regress_hp_bound) begin
+    regress_hp_pause = 1;
+    while (regress_hp_busy) @(posedge clk);
+  end
   regress_disturbed = 1;
   regress_disturb_count++;
   switch_to(sp, duration, abort, 1'($urandom_range(1)));
@@ -270,8 +278,10 @@ task automatic regress_switch();
   if (abort) regress_aborts++;
   check_active_sp(active_sp);
   if (hp_alone[active_sp] == 0) tb_error($sformatf("set point %0d has no unloaded latency", active_sp));
+  if (regress_hp_bound) repeat (200) @(posedge clk);
   regress_disturb_count++;
   regress_disturbed = 0;
+  regress_hp_pause = 0;
 endtask
 
 // self-refresh by request
@@ -329,6 +339,7 @@ task automatic test_regress();
   if (!$value$plusargs("COUNT=%d", count)) count = 2000;
   if (!$value$plusargs("EVENTS=%d", events)) events = 1;
   if (!$test$plusargs("WATCHDOG")) watchdog_cycles = 200 * longint'(count) + 400000;
+  regress_hp_bound = $test$plusargs("HP_BOUND");
   regress_mode();
   bring_up(0);
   reg_write(REG_IRQ_ENABLE, 32'h1f);
