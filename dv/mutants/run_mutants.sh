@@ -74,5 +74,8 @@ waived=$(grep -c . dv/mutants/waived.txt 2>/dev/null || echo 0)
 killed=$(grep -c '^KILLED' "$out/results.txt")
 bad=$(grep -vc '^KILLED' "$out/results.txt")
 echo "mutants: $killed killed, $bad not killed, $waived waived"
-unwaived=$(grep -v '^KILLED' "$out/results.txt" | awk '{ print $2 }' | grep -vxF -f <(awk '{ print $1 }' dv/mutants/waived.txt 2>/dev/null) | wc -l)
-[ "$unwaived" -eq 0 ]
+# rows are drawn 30 at a time (m01 to m30, m31 to m60), and each draw may waive at most two
+over=$(awk '{ n = substr($1, 2) + 0; draw[int((n - 1) / 30)]++ } END { for (d in draw) if (draw[d] > 2) print d + 1 }' dv/mutants/waived.txt)
+[ -z "$over" ] || { echo "more than two waivers in draw $over"; exit 1; }
+unwaived=$(grep -v '^KILLED' "$out/results.txt" | awk '{ print $2 }' | grep -vxF -f <(awk '{ print $1 }' dv/mutants/waived.txt 2>/dev/null))
+[ -z "$unwaived" ] || { echo "not killed and not waived:" $unwaived; exit 1; }
