@@ -169,8 +169,9 @@ module timing_mon
   assign rd_vec = {rd_hist, is_rd || is_mrr};
   assign wr_vec = {wr_hist, is_write};
   assign lat_range_ok = int'(tim.rddata_en) < LAT_MAX && int'(tim.wrlat) < LAT_MAX;
-  assign rd_slot = lat_range_ok ? int'(tim.rddata_en) : 0;
-  assign wr_slot = lat_range_ok ? int'(tim.wrlat) : 0;
+  // a latency of 0 acts as 1
+  assign rd_slot = !lat_range_ok ? 0 : (tim.rddata_en == '0) ? 1 : int'(tim.rddata_en);
+  assign wr_slot = !lat_range_ok ? 0 : (tim.wrlat == '0) ? 1 : int'(tim.wrlat);
   assign rd_en_expected = rd_vec[rd_slot] || rd_vec[rd_slot+1];
   assign wr_en_expected = wr_vec[wr_slot] || wr_vec[wr_slot+1];
   assign rd_en_overlap = rd_vec[rd_slot] && rd_vec[rd_slot+1];
