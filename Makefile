@@ -10,7 +10,7 @@ LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
 all: ci
 
-ci: tools lint test elab mutants formal
+ci: tools lint test elab mutants formal coverage
 
 tools:
 	@for tool in verilator slang $(TOOLS_NEEDED); do \

@@ -44,7 +44,7 @@ The ports and registers are specified in `doc/interface.rst`, the design in `doc
 The test command, which CI runs:
 
 ```
-make tools lint test elab mutants formal
+make tools lint test elab mutants formal coverage
 ```
 
 | Target | What it runs |
@@ -56,7 +56,7 @@ make tools lint test elab mutants formal
 | `make model` | the Murphi models of the queue ordering rules (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
 | `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
-| `make coverage` | line, branch and cover-point coverage with Verilator (outside CI) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
 
 The tools and their versions are listed in `tools/README.rst`.
 
@@ -89,12 +89,14 @@ Place and route, equivalence of the routed netlist and gate-level simulation hav
 | Unit and top-level tests | all listed tests pass except the known issues below | `make test` |
 | Mutants | 28 of 30 killed, 2 waived | `make mutants` |
 | Formal proofs | 8 of 10 pass (depths in `formal/README.rst`), the two high-priority bound proofs fail | `make formal` |
-| Line and branch coverage | 99.6 % of lines and 98.6 % of branches of the RTL, 4 exclusions with reasons | `make coverage` (outside CI) |
-| Test-plan cover points | 1 of 16 fully measured, so `make coverage` fails | `make coverage` (outside CI) |
+| Line and branch coverage | 99.7 % of lines and 98.9 % of branches of the RTL, 4 exclusions with reasons | `make coverage` |
+| Test-plan cover points | 14 of 17 items with every bin hit | `make coverage` |
 | Murphi models of the queue ordering rules | both complete without error | `make model` (outside CI) |
 
-CI runs `make tools lint test elab mutants formal`. `make coverage` stays outside CI until the testbench
-measures every cover point of the test plan, and because it takes about 12 minutes.
+CI runs `make tools lint test elab mutants formal coverage`. The last coverage run, with four jobs on the shared
+eight-core machine, spent 8 minutes building the top-level testbench and over 45 minutes in all, so CI misses
+its half-hour aim. The three items not hit are reached only by `cover_seq`, which stopped in Verilator
+(its PHY-update step, since changed), and by the two latency tests that are known issues.
 
 ## Known issues
 
@@ -104,6 +106,9 @@ Failing tests and proofs, each with its reason, are listed in `dv/tests/known_is
   the pick stage two cycles after the read's own ACT or PRE, and in that window a best-effort PRE or ACT, a
   forward, a write or an unforced MR4 read can pass and restart a timer. The directed high-priority tests and
   `rand_traffic_hp` meet the bound in simulation.
+- `cover_latency_rden0` and `cover_latency_wrlat0`: with `rddata_en` or `wrlat` programmed to 0, which acts as
+  1, the read return loses its data and the reads hang, and the datapath checker and the timing monitor expect
+  the enable in the cycle of the command itself.
 - `modes_mixed` seed 3: a switch dispatched while a rank is at the postpone limit under a quarter refresh
   interval raises REF_OVERDUE, as the present rules specify.
 
