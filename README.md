@@ -95,8 +95,10 @@ Place and route, equivalence of the routed netlist and gate-level simulation hav
 
 CI runs `make tools lint test elab mutants formal coverage`. The last coverage run, with four jobs on the shared
 eight-core machine, spent 8 minutes building the top-level testbench and over 45 minutes in all, so CI misses
-its half-hour aim. The three items not hit are reached only by `cover_seq`, which stopped in Verilator
-(its PHY-update step, since changed), and by the two latency tests that are known issues.
+its half-hour aim. The three items not hit in that run are reached only by `cover_seq`, which stopped in
+Verilator at its PHY-update step (since changed), and by `cover_latency_rden0` and `cover_latency_wrlat0`,
+which failed on a latency of 0 and pass in the simulator since the data-path and timing-monitor fixes. The run
+has not been repeated since those changes.
 
 ## Known issues
 
@@ -106,9 +108,6 @@ Failing tests and proofs, each with its reason, are listed in `dv/tests/known_is
   the pick stage two cycles after the read's own ACT or PRE, and in that window a best-effort PRE or ACT, a
   forward, a write or an unforced MR4 read can pass and restart a timer. The directed high-priority tests and
   `rand_traffic_hp` meet the bound in simulation.
-- `cover_latency_rden0` and `cover_latency_wrlat0`: with `rddata_en` or `wrlat` programmed to 0, which acts as
-  1, the read return loses its data and the reads hang, and the datapath checker and the timing monitor expect
-  the enable in the cycle of the command itself.
 - `modes_mixed` seed 3: a switch dispatched while a rank is at the postpone limit under a quarter refresh
   interval raises REF_OVERDUE, as the present rules specify.
 
