@@ -89,13 +89,13 @@ Place and route, equivalence of the routed netlist and gate-level simulation hav
 | Unit and top-level tests | all listed tests pass except the known issues below | `make test` |
 | Mutants | 28 of 30 killed, 2 waived | `make mutants` |
 | Formal proofs | 8 of 10 pass (depths in `formal/README.rst`), the two high-priority bound proofs fail | `make formal` |
-| Line and branch coverage | 99.7 % of lines and 98.9 % of branches of the RTL, 4 exclusions with reasons | `make coverage` |
+| Line and branch coverage | 99.7 % of lines and 99.0 % of branches of the RTL, 4 exclusions with reasons | `make coverage` |
 | Test-plan cover points | 14 of 17 items with every bin hit | `make coverage` |
 | Murphi models of the queue ordering rules | both complete without error | `make model` (outside CI) |
 
 CI runs `make tools lint test elab mutants formal coverage`. The last coverage run, with four jobs on the shared
-eight-core machine, spent 8 minutes building the top-level testbench and over 45 minutes in all, so CI misses
-its half-hour aim. The three items not hit in that run are reached only by `cover_seq`, which stopped in
+eight-core machine, spent 8 minutes building the top-level testbench and 46 minutes in all, so CI misses its
+half-hour aim. That run failed. The three items not hit in that run are reached only by `cover_seq`, which stopped in
 Verilator at its PHY-update step (since changed), and by `cover_latency_rden0` and `cover_latency_wrlat0`,
 which failed on a latency of 0 and pass in the simulator since the data-path and timing-monitor fixes. The run
 has not been repeated since those changes.
