@@ -6,11 +6,19 @@ include tools/tools.mk
 RTL_F := rtl/fly_top.f
 LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
-.PHONY: all ci tools lint test elab formal coverage model mutants synth clean
+.PHONY: all ci ci-sim ci-netlist tools lint test elab formal coverage model mutants synth clean
 
 all: ci
 
-ci: tools lint test elab mutants formal coverage
+# the simulation checks and the netlist checks run side by side, each in its own order
+ci: tools lint elab
+	$(MAKE) -j2 ci-sim ci-netlist
+
+ci-sim:
+	$(MAKE) test mutants formal coverage
+
+ci-netlist:
+	$(MAKE) synth eqcheck
 
 tools:
 	@for tool in verilator slang $(TOOLS_NEEDED); do \
