@@ -283,27 +283,29 @@ on ``s_axi_arqos``, ``s_axi_wready`` depends on the ``s_axi_wvalid`` of every po
 the command queues, and every ready and valid output of the AXI ports and the PHY is gated by ``rst_n``, whose
 distribution tree lies on those paths.
 
-The table lists the ten latest paths of the synthesis estimate (wires, clock tree and port buffers estimated
-before placement), measured with ``make synth``. Its log names the latest path, and the others come from the
-estimate report of the same build.
+The synthesis constraints keep 150 ps of the cycle for placement and routing on top of the clock's own 50 ps
+uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` meets it with
+16 ps to spare, with 439,696 cells, 84,222 of them registers, and 61,748 um2. That build trades spare time for
+area, so the small spare figure is expected.
+
+The table lists the ten latest paths of that estimate (wires, clock tree and port buffers estimated before
+placement), with their slack beyond the 150 ps reserve. ``make synth`` names only the latest path in its log,
+so the table comes from the estimate report (four paths of each kind: input to register, register to
+register, register to output and input to output) of a build with the same settings, sources and
+constraints, run by a script outside the project.
 
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   scheduler, eligibility stage                   scheduler, pick stage                          10
-2   scheduler, pick stage command register         scheduler, eligibility stage                   17
-3   ``s_axi_arsize`` of port 0                     front end, reorder slot counter                18
-4   scheduler, eligibility stage                   scheduler, pick stage issue register           21
-5   scheduler, pick stage command register         scheduler, eligibility stage                   22
-6   ``s_axi_arsize`` of port 0                     front end, reorder slot counter                23
-7   ``rst_n``                                      front end, ``s_axi_arready[0]``                24
-8   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[2]``, through the    24
+1   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
+2   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
+3   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[2]``, through the    23
                                                    command queue's W arbitration
-9   ``rst_n``                                      front end, ``s_axi_wready[0]``                 27
-10  ``rst_n``                                      registers, ``prdata[13]``                      27
+4   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   29
+5   ``s_axi_wvalid[0]``                            front end, ``s_axi_wready[1]``                 30
+6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   33
+7   ``rst_n``                                      front end, ``s_axi_wready[0]``                 47
+8   ``rst_n``                                      registers, ``prdata[5]``                       48
+9   ``s_axi_arlen`` of port 2                      front end, reorder slot counter                56
+10  ``s_axi_arlen`` of port 2                      front end, splitter lane                       62
 === ============================================== ============================================== ==========
-
-The estimate gives the four latest paths of each kind (input to register, register to register, register to
-output and input to output), and the table holds the ten latest of those. The same run met the clock with
-10 ps to spare, with 435,519 cells, 84,207 of them registers, and 61,206 um2. That build trades spare time
-for area: by its own guess without loads, a build for speed would leave some 420 ps.
