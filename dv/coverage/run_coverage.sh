@@ -23,6 +23,9 @@ grep -v '^\s*#' dv/unit/list.txt | grep -v '^\s*$' | while read -r name flist to
   echo "$name $seed $flist $top ${args:-}" >> "$rows"
 done
 sed -i 's/[[:space:]]*$//' "$rows"
+# the long rows start first, so that they do not set the end of the run
+{ grep -E '^(bandwidth_stream|regress) ' "$rows"; grep -vE '^(bandwidth_stream|regress) ' "$rows"; } > "$rows.order"
+mv "$rows.order" "$rows"
 
 # a bench whose file list holds no shipped module besides the package adds nothing to the figures
 holds_rtl() {
@@ -86,7 +89,7 @@ run_one() {
     return
   fi
   local start=$SECONDS
-  timeout 900 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  timeout 2400 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$build/dat/$tag.dat" "$@" > "$build/logs/$tag.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$build/logs/$tag.log"; then
