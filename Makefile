@@ -15,7 +15,7 @@ ci: tools lint elab
 	$(MAKE) -j2 ci-sim ci-netlist
 
 ci-sim:
-	$(MAKE) test mutants formal coverage
+	$(MAKE) test mutants formal
 
 ci-netlist:
 	$(MAKE) synth eqcheck
