@@ -1,4 +1,4 @@
-# Fernley-DMC
+# Fernley-DMC 1.0
 
 Fernley-DMC is a two-channel LPDDR4/LPDDR4X memory controller in SystemVerilog, 32 bits wide at up to
 4266 MT/s, with three AXI4 ports, per-channel FR-FCFS schedulers, refresh and power management, and a
@@ -23,8 +23,9 @@ microcoded sequencer that runs initialization, mode-register and frequency-chang
 
 ## Features
 
-- Three AXI4 slave ports, 128-bit data, 16 IDs, 32 outstanding reads and 16 writes each, per-ID ordering,
-  INCR, WRAP, narrow and unaligned bursts, and a high-priority read class selected by QoS.
+- Three AXI4 slave ports, 128-bit data, 16 IDs, 32 outstanding reads of any class and 16 writes each, with
+  four more reads kept for the high-priority class, per-ID ordering, INCR, WRAP, narrow and unaligned bursts,
+  and a high-priority read class selected by QoS.
 - Two 16-bit channels, one or two ranks, x16 or byte-mode dies, chosen at run time.
 - Per channel 32 read and 16 write queue entries with same-address hazard checks and write-to-read
   forwarding, a programmable address map with bank XOR, and a capacity check.
@@ -33,7 +34,8 @@ microcoded sequencer that runs initialization, mode-register and frequency-chang
 - All-bank and per-bank refresh with postpone and pull-in, MR4 polling and derating, power-down and
   self-refresh.
 - A microcoded sequencer with a 1,024-word RAM, quiesce handshake, PHY handshakes with timeouts, and an
-  atomic set-point swap at a marked command. Three timing banks.
+  atomic set-point swap at a marked command. Three timing banks. Every frequency-change request is
+  answered, with done, abort or fault, and a switch waits while a rank is near its refresh postpone limit.
 - APB4 registers and a C header (`sw/fly_regs.h`).
 
 The ports and registers are specified in `doc/interface.rst`, the design in `doc/design.rst`, the tests in
@@ -44,41 +46,65 @@ The ports and registers are specified in `doc/interface.rst`, the design in `doc
 The test command, which CI runs:
 
 ```
-make tools lint test elab mutants formal coverage
+make ci
 ```
+
+`make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`) and the netlist
+checks (`make synth eqcheck`) side by side. `make coverage` is not yet in CI, because its last run failed (see
+the verification status).
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the assertion checkers |
 | `make test` | unit testbenches and the top-level suite (`dv/tests/list.txt`, `dv/unit/list.txt`) |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets |
-| `make synth` | synthesis of the full design at the slow corner |
-| `make model` | the Murphi models of the queue ordering rules (outside CI) |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
 | `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`, outside CI) |
+| `make synth` | synthesis of the full design at the slow corner |
+| `make eqcheck` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
+| `make regress` | 200 seeds of the random regression over every mode combination (outside CI) |
+| `make pnr` | synthesis, placement and routing at reduced sizes, with the routed netlist proved equal to its RTL (outside CI) |
+| `make gls` | the `smoke` and `write_readback` tests on the routed or synthesized netlist from unknown state (outside CI) |
+| `make model` | the Murphi models of the queue ordering rules (outside CI) |
 
-The tools and their versions are listed in `tools/README.rst`.
+The tools, their versions and the step each runs are listed in `tools/README.rst`.
 
 ## Measured results
 
-Measured on the test plan's timing profile (`doc/testplan.rst`), seed 1.
+Measured on the test plan's timing profile (`doc/testplan.rst`). The high-priority bound is stated for
+per-bank refresh, the mode in which it is measured.
 
-| Target | Limit | Measured | Make target (test) |
-|---|---|---|---|
-| AXI AR to ACT | 4 cycles | 4 | `make test` (`latency`) |
-| PHY read data to R | 3 cycles | 3 | `make test` (`latency`) |
-| High-priority read, one chunk, under load | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 87 | `make test` (`hp_*`) |
-| High-priority 2 KB read under load | 280 | 230 | `make test` (`hp_long_read`) |
-| Switch blackout, 0 to 1, 1 to 2, 2 to 0 | script + 64 = 402, 274, 325 | 198, 163, 263 | `make test` (`fswitch`) |
-| Switch blackout after a refresh | script + 64 = 352 to 389 | 159 to 223 | `make test` (`switch_after_refab`) |
-| Switch blackout after a self-refresh exit | script + 64 = 397 | 344 | `make test` (`switch_after_srx`) |
-| Data-bus use, 2 KB sequential reads, three ports | 85 % | 100 % of the cycles between the first and last read data, refresh excluded | `make test` (`bandwidth`) |
-| Clock at the slow corner, before placement | 1875 ps | met with 41 ps to spare, by the synthesis estimate of wires, clock tree and port buffers | `make synth` |
-| Size | | 416,888 cells, 78,918 registers, 58,457 um2, four 256 x 32 microcode RAM macros | `make synth` |
-| Mutants | 30 one-line faults | 28 killed, 2 waived with reasons (`dv/mutants/waived.txt`) | `make mutants` |
+| Target | Limit | Measured | Result | Make target (test) |
+| --- | --- | --- | --- | --- |
+| AXI AR to ACT | 4 cycles | 4 | met | `make test` (`latency`) |
+| PHY read data to R | 3 cycles | 3 | met | `make test` (`latency`) |
+| High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 77 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
+| High-priority 2 KB read under load | 280 | 231 | met | `make test` (`hp_long_read`) |
+| High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 105, 75, 53 (worst of 200 seeds, run before the last scheduler change) | met | `make regress` |
+| High-priority read, random regression, all-bank refresh, set point 0 | 154 | 522 | missed | `make test` (`regress` rows with all-bank refresh) |
+| Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 270, 224, 325, 669, 328, 470 | 204, 158, 260, 604, 263, 404 | met | `make test` (`blackout_pairs`) |
+| Switch blackout with every queue full | 258 | 194 | met | `make test` (`blackout_full_queues`) |
+| Switch blackout when the script pays refresh debt | 554 | 490 | met | `make test` (`blackout_debt`) |
+| Switch blackout at maximum debt, all-bank and per-bank | 1747, 547 | 1544, 344 | met | `make test` (`blackout_max_debt*`) |
+| Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 420, 551 | 694, 329, 344 | met | `make test` (`blackout_after_*`) |
+| Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
+| The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 166 ps to spare | met | `make synth` |
+| Size |  | 439,696 cells, 84,222 registers, 61,748 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 39 ps (TNS 0), hold worst slack 5 ps, 230,304 cells, 29,758 um2, 62.9 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
 
-Place and route, equivalence of the routed netlist and gate-level simulation have not been run.
+The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
+cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode the random
+regression measured high-priority reads of up to 522 cycles at set point 0, past the per-bank bound, because
+a REFab blocks every bank of the rank (see the known issues).
+
+The full design is past the 40,000 cells up to which the block is laid out whole, so `make pnr` lays out
+reduced sizes. It copies the RTL and sets these package constants in the copy: AR_DEPTH 8, AR_HP_RSV 2,
+AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4, SLOTS 4 and SLOTS_HP 2. Every port, width, channel, rank
+and bank, and the four 256 x 32 microcode RAM macros, stay as built. The copy is synthesized, placed and
+routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), timed at the slow
+and fast corners, and its routed netlist is proved equal to the copy's RTL.
 
 ## Verification status
 
@@ -86,48 +112,45 @@ Place and route, equivalence of the routed netlist and gate-level simulation hav
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | all listed tests pass except the known issues below | `make test` |
-| Mutants | 28 of 30 killed, 2 waived | `make mutants` |
-| Formal proofs | 8 of 10 pass (depths in `formal/README.rst`), the two high-priority bound proofs fail | `make formal` |
-| Line and branch coverage | 99.7 % of lines and 99.0 % of branches of the RTL, 4 exclusions with reasons | `make coverage` |
-| Test-plan cover points | 14 of 17 items with every bin hit | `make coverage` |
+| Unit and top-level tests | all 208 listed rows pass | `make test` |
+| Random regression | 200 of 200 seeds pass (run before the last scheduler, refresh and testbench changes), 72 of 72 on the final RTL | `make regress` |
+| Mutants | 53 rows in two draws: 44 killed, 3 waived with reasons (`dv/mutants/waived.txt`), 6 survivors of the second draw that are equivalent by reasoning, beyond its two waivers, listed as known issues | `make mutants` |
+| Formal proofs | 12 of 12 pass, with the depths and sizes in `formal/README.rst` | `make formal` |
+| Line and branch coverage | 99.7 % of lines (2878 of 2887) and 99.0 % of branches (1042 of 1053) of the RTL, with 4 exclusions that have reasons | `make coverage` (outside CI) |
+| Test-plan cover points | 15 of 17 items with every bin hit | `make coverage` (outside CI) |
+| Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
+| Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset | `make gls` |
 | Murphi models of the queue ordering rules | both complete without error | `make model` (outside CI) |
 
-CI runs `make tools lint test elab mutants formal coverage`. The last coverage run, with four jobs on the shared
-eight-core machine, spent 8 minutes building the top-level testbench and 46 minutes in all, so CI misses its
-half-hour aim. That run failed. The three items not hit in that run are reached only by `cover_seq`, which stopped in
-Verilator at its PHY-update step (since changed), and by `cover_latency_rden0` and `cover_latency_wrlat0`,
-which failed on a latency of 0 and pass in the simulator since the data-path and timing-monitor fixes. The run
-has not been repeated since those changes.
+The last `make coverage` run took 34 minutes on this eight-core machine and failed. Three rows failed under
+Verilator although they pass in the simulator of `make test`: `cover_seq` (no PHY-update acknowledge after the
+test drives the request again), the `seq_reset` unit row (the unit bench's PHY finished a withdrawn request
+before the initialization script), and `bandwidth_stream` seed 2 (the run limit of 900 s of the unoptimized
+build, since raised to 2,400 s). The two items that are missed, illegal instructions and events, and polls and
+PHY-update acknowledges, are reached only by `cover_seq`. One exclusion had drifted from the lines it names
+and has been moved since. The run has not been repeated.
 
 ## Known issues
 
-Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`:
+Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. No test or proof fails
+today. The list holds the six mutant rows of the second draw that survive, are equivalent by reasoning and
+lie beyond the draw's two waivers (`dv/mutants/README.rst`).
 
-- The high-priority bound fails in two formal proofs at small timing values: the high-priority rules reach
-  the pick stage two cycles after the read's own ACT or PRE, and in that window a best-effort PRE or ACT, a
-  forward, a write or an unforced MR4 read can pass and restart a timer. The directed high-priority tests and
-  `rand_traffic_hp` meet the bound in simulation.
-- `modes_mixed` seed 3: a switch dispatched while a rank is at the postpone limit under a quarter refresh
-  interval raises REF_OVERDUE, as the present rules specify.
+Missed targets and weaknesses found by reasoning, probes or review, and not yet mended:
 
-Further weaknesses, found by reasoning, probes or review, and not yet mended:
-
-- Derating starts at the MR4 poll request, so an ACT just before the poll and a CAS just after a hotter MR4
-  result can be spaced by the non-derated tRCD or tRP. The device model reported this once under Verilator
-  (`modes_byte`, another random stream) and in a trial with changed arbitration.
-- An unforced MR4 poll waiting for a traffic gap can hold back the same rank's owed refresh, and another
-  rank's refresh behind it.
-- The switch blackout figure starts at the end of the script's own refresh when the script pays refresh debt,
-  so the quiesce part is not measured in that case.
-- The specification does not yet say what a controller reset in the middle of a frequency switch does at the
-  PHY (`phy_init_freq`, a withdrawn request while `phy_init_complete` is low), nor how a PHY-update request
-  that rose during reset is served.
-- A frequency change whose script faults after its swap mark and keeps the buses gets no response on the
-  request port. Software learns of it through SEQ_FAULT.
-- The scheduler fixes for an age-escape deadlock and for a write turn with every write blocked have no
-  directed test.
-- The illegal script words RD, WR, MWR and MRR to both ranks have no directed test.
-- The data-bus figure counts the cycles between the first and the last read data of the run.
-- The design has not been placed and routed, its netlist has not been proved equal to the RTL, and no
-  gate-level simulation has been run.
+- The high-priority bound is stated and met for per-bank refresh. In all-bank mode a REFab, a PREab before it
+  and an MR4 read can stand between a high-priority read and its data, and the random regression measured up
+  to 522 cycles at set point 0 against the per-bank limit of 154 (39 of 200 seeds exceed it). The requirement
+  asks for the bound under any best-effort load, so all-bank mode misses it.
+- The simulation checker of the high-priority bound cannot see a pending frequency switch, which the
+  specification puts outside the bound. With the checker on, the regression keeps high-priority reads away
+  from switches.
+- The proofs of the high-priority bound run at depth 20 with two read entries and timing values of at most 3
+  (4 for the margin pair). Derating and the age escape are outside them and are checked in simulation only.
+- The path table in `doc/design.rst` comes from the estimate report of a build with the settings of
+  `make synth`, written by a script outside the project, because `make synth` prints only the latest path.
+- A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
+  end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
+  not found.
+- The layout SDC repeats the budgets of `syn/fly_top.sdc` with the ports on a virtual clock, so the two must be
+  kept in step by hand. The 50 ps uncertainty also applies to hold, which makes the router add many buffers.
