@@ -120,7 +120,7 @@ and fast corners, and its routed netlist is proved equal to the copy's RTL.
 | Test-plan cover points | 15 of 17 items with every bin hit | `make coverage` (outside CI) |
 | Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
 | Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset | `make gls` |
-| Murphi models of the queue ordering rules | both complete without error | `make model` (outside CI) |
+| Murphi models of the queue ordering rules | in the last run, on a loaded machine, the pipeline model and its three planted faults behaved as expected (520,045 states in 48 s), and the message model gave no result within its 300 s limit, which fails the target | `make model` (outside CI) |
 
 The last `make coverage` run took 34 minutes on this eight-core machine and failed. Three rows failed under
 Verilator although they pass in the simulator of `make test`: `cover_seq` (no PHY-update acknowledge after the
