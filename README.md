@@ -152,5 +152,7 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
+- `make model` failed in its last run: the message model of the queue ordering rules gave no result within
+  its 300 s limit while other runs loaded the machine. It had completed in about two minutes before.
 - The layout SDC repeats the budgets of `syn/fly_top.sdc` with the ports on a virtual clock, so the two must be
   kept in step by hand. The 50 ps uncertainty also applies to hold, which makes the router add many buffers.
