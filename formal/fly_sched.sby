@@ -58,7 +58,7 @@ pkg = os.environ.get("FV_PKG", "../rtl/fly_pkg.sv")
 rtl = [line.strip() for line in open("../rtl/fly_top.f") if line.strip()]
 units = [path for path in rtl if path.endswith("_if.sv") or os.path.basename(path).startswith(('fly_sched',))]
 output("fly_pkg.sv %s" % pkg)
-for path in [] + ["../" + path for path in units] + ['../dv/model/timing_mon_pkg.sv', '../dv/model/timing_mon.sv', 'fv_sched_env.sv', 'fv_sched_own.sv', 'fv_sched_timing.sv', 'fv_sched_hp.sv', 'fv_sched.sv']:
+for path in [] + ["../" + path for path in units] + ['../dv/model/timing_mon_pkg.sv', '../dv/model/timing_mon.sv', 'fv_sched_env.sv', 'fv_sched_own.sv', 'fv_sched_timing.sv', 'sva/fly_open_rows.sv', 'fv_sched_hp.sv', 'fv_sched.sv']:
     output(path)
 --pycode-end--
 
@@ -67,6 +67,6 @@ for path in [] + ["../" + path for path in units] + ['../dv/model/timing_mon_pkg
 import os
 rtl = [line.strip() for line in open("../rtl/fly_top.f") if line.strip()]
 units = [path for path in rtl if path.endswith("_if.sv") or os.path.basename(path).startswith(('fly_sched',))]
-for path in ["fly_pkg.sv"] + [] + units + ['../dv/model/timing_mon_pkg.sv', '../dv/model/timing_mon.sv', 'fv_sched_env.sv', 'fv_sched_own.sv', 'fv_sched_timing.sv', 'fv_sched_hp.sv', 'fv_sched.sv']:
+for path in ["fly_pkg.sv"] + [] + units + ['../dv/model/timing_mon_pkg.sv', '../dv/model/timing_mon.sv', 'fv_sched_env.sv', 'fv_sched_own.sv', 'fv_sched_timing.sv', 'sva/fly_open_rows.sv', 'fv_sched_hp.sv', 'fv_sched.sv']:
     output(os.path.basename(path))
 --pycode-end--

@@ -45,39 +45,17 @@ module fly_sched_hp_sva
   assign cas_limit = cas_time + CNT_W'(SLACK - ROW_SLACK);
 
   // rows open as the bus shows them, with the command of this cycle applied
-  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_q;
-  logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_q;
   logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            open_now;
   logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] row_now;
 
-  always_comb begin
-    open_now = open_q;
-    row_now  = row_q;
-    if (phy_cmd_valid) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if (phy_cmd.cs[r] && (phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_ACT)) begin
-            open_now[r][b] = 1'b1;
-            row_now[r][b]  = phy_cmd.row;
-          end
-          if (phy_cmd.cs[r] && (((phy_cmd.bank == BANK_W'(b)) && (phy_cmd.cmd == CMD_PRE))
-                                || (phy_cmd.cmd == CMD_PREAB))) begin
-            open_now[r][b] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open_q <= '0;
-      row_q  <= '0;
-    end else begin
-      open_q <= open_now;
-      row_q  <= row_now;
-    end
-  end
+  fly_open_rows u_open_rows (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phy_cmd_valid(phy_cmd_valid),
+    .phy_cmd      (phy_cmd),
+    .open_now     (open_now),
+    .row_now      (row_now)
+  );
 
   // the read is measured while it is the only high-priority entry and nothing forces
   // the scheduler elsewhere
