@@ -1,18 +1,18 @@
-# 533 MHz controller clock, times in picoseconds
-set clk_period 1875
-create_clock -name clk -period $clk_period [get_ports clk]
-# setup keeps 150 ps beyond the clock's own 50 ps for placement and routing, so that the
-# synthesis estimate meeting this clock leaves that margin at 1875 ps
-set_clock_uncertainty -setup 200 [get_clocks clk]
-set_clock_uncertainty -hold 50 [get_clocks clk]
+source [file join [file dirname [info script]] fly_top_budget.tcl]
 
-# the soc interconnect and the phy register their sides, so each port gets 30% of the cycle
+create_clock -name clk -period $clk_period [get_ports clk]
+# setup keeps the layout reserve beyond the clock's own uncertainty, so that a synthesis
+# estimate meeting this clock leaves that margin at the full period
+set_clock_uncertainty -setup [expr {$setup_uncertainty + $layout_reserve}] [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+
+# ports
 set in_ports [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max [expr {0.3 * $clk_period}] -clock clk $in_ports
-set_input_delay -min 20 -clock clk $in_ports
-set_output_delay -max [expr {0.3 * $clk_period}] -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
+set_input_delay -max $port_max_delay -clock clk $in_ports
+set_input_delay -min $port_min_delay -clock clk $in_ports
+set_output_delay -max $port_max_delay -clock clk [all_outputs]
+set_output_delay -min $port_min_delay -clock clk [all_outputs]
 
 # the reset is a synchronous data input with its own distribution tree
-set_input_delay -max [expr {0.3 * $clk_period}] -clock clk [get_ports rst_n]
-set_input_delay -min 20 -clock clk [get_ports rst_n]
+set_input_delay -max $port_max_delay -clock clk [get_ports rst_n]
+set_input_delay -min $port_min_delay -clock clk [get_ports rst_n]
