@@ -329,13 +329,29 @@ module tb_seq;
   // microcode
   logic [UC_W-1:0] image[UC_DEPTH];
 
+  // the words are counted in the file, because a two-state simulator leaves no X past the end of the image
+  function automatic int image_words(input string file);
+    int              fd;
+    int              n;
+    string           line;
+    logic [UC_W-1:0] word;
+    fd = $fopen(file, "r");
+    if (fd == 0) return 0;
+    n = 0;
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%h", word) == 1) n++;
+    end
+    $fclose(fd);
+    return n;
+  endfunction
+
   task automatic load_image(input string file, input int base = 0);
     int n;
-    for (int i = 0; i < UC_DEPTH; i++) image[i] = 'x;
+    image = '{default: '0};
     $readmemh(file, image);
-    n = 0;
-    while (n < UC_DEPTH && !$isunknown(image[n])) n++;
-    if (n == 0) fail($sformatf("image %s is empty", file));
+    n = image_words(file);
+    if (n == 0 || n > UC_DEPTH) fail($sformatf("image %s holds %0d words", file, n));
+    if (n > UC_DEPTH) n = UC_DEPTH;
     reg_write(REG_CTRL, 32'h2);
     reg_write(REG_UC_ADDR, 32'(base));
     for (int i = 0; i < n; i++) reg_write(REG_UC_DATA, image[i]);
