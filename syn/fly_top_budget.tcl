@@ -1,11 +1,9 @@
 # 533 MHz controller clock, times in picoseconds
 set clk_period 1875
 
-# clock uncertainty after routing
+# clock uncertainty after routing, the same for setup and hold
 set setup_uncertainty 50
-# hold compares two branches of one clock edge, so jitter drops out, and 20 ps is kept for
-# the skew variation of the routed tree that the fast corner alone does not model
-set hold_uncertainty 20
+set hold_uncertainty 50
 
 # setup time that synthesis keeps for placement and routing
 set layout_reserve 150
