@@ -1,24 +1,29 @@
 -- Messages are delivered in any order, and a receiver that does not expect a message
 -- in its state raises an error. A transaction has at most one message in flight, so the
--- network is kept per transaction and per write entry, which needs no symmetry reduction.
+-- network is kept per transaction and per write entry.
+
+-- Transactions, read entries and write entries are scalarsets. The model keeps no state
+-- per port, so which port sent a transaction is not recorded, and a free entry holds no
+-- defined field, so taking the first free entry loses no state.
 
 const
-  NPORT: 2;
-  NOPS0: 2;
-  NOPS1: 2;
+  NTXN: 4;
   NRD: 2;
   NWR: 2;
-  NTXN: 4;
 
 type
-  Port: 0..NPORT-1;
-  Rd: 0..NRD-1;
-  Wr: 0..NWR-1;
+  Txn: scalarset(NTXN);
+  Rd: scalarset(NRD);
+  Wr: scalarset(NWR);
   Lane: 0..1;
-  Txn: 0..NTXN-1;
-  Val: 0..NTXN;
-  Seq: 0..NTXN;
-  Data: array [Lane] of Val;
+  Age: 0..NWR-1;
+
+  -- a lane holds the device's initial value or the value of one write
+  Value: record
+    written: boolean;
+    txn: Txn;
+  end;
+  Data: array [Lane] of Value;
 
   TxnMsg: enum {
     T_NONE,
@@ -43,7 +48,8 @@ type
     Q_REL       -- sequencer to scheduler
   };
 
-  TxnState: enum { T_IDLE, T_SENT, T_DONE };
+  -- a write is done once it is both acknowledged and issued, in either order
+  TxnState: enum { T_IDLE, T_READ, T_WRITE, T_ISSUED, T_ACKED, T_DONE };
   WrState: enum { W_FREE, W_ALLOC, W_LIVE };
   SchedState: enum { S_RUN, S_STOP, S_GRANTED };
   SeqState: enum { SQ_IDLE, SQ_WAIT, SQ_OWNS, SQ_DONE };
@@ -56,6 +62,7 @@ type
     txn: Txn;
   end;
 
+  -- age counts the live writes entered before this one, so it stays canonical
   WrEntry: record
     state: WrState;
     full: boolean;
@@ -64,7 +71,7 @@ type
     dep_r: array [Rd] of boolean;
     dep_w: array [Wr] of boolean;
     txn: Txn;
-    seq: Seq;
+    age: Age;
     wr_out: boolean;
     fwd_out: 0..NTXN;
   end;
@@ -81,16 +88,13 @@ var
   qmsg: QuiesceMsg;
 
   -- ports
-  ops: array [Port] of 0..NOPS0;
   tstate: array [Txn] of TxnState;
-  is_read: array [Txn] of boolean;
   rd_credit: 0..NRD;
   wr_credit: 0..NWR;
 
   -- queue
   rq: array [Rd] of RdEntry;
   wq: array [Wr] of WrEntry;
-  next_seq: Seq;
 
   -- data path and device
   wbuf: array [Wr] of Data;
@@ -104,25 +108,6 @@ var
   -- reference
   gold: Data;
   expect: array [Txn] of Data;
-  wr_issued: array [Txn] of boolean;
-
-function budget(p: Port): 0..NOPS0;
-begin
-  if p = 0 then
-    return NOPS0;
-  else
-    return NOPS1;
-  endif;
-end;
-
-function txn_of(p: Port): Txn;
-begin
-  if p = 0 then
-    return ops[0];
-  else
-    return NOPS0 + ops[1];
-  endif;
-end;
 
 function rd_blocked(e: Rd): boolean;
 begin
@@ -173,7 +158,7 @@ begin
     wq[w].dep_w[v] := false;
   endfor;
   undefine wq[w].txn;
-  undefine wq[w].seq;
+  undefine wq[w].age;
   wq[w].wr_out := false;
   wq[w].fwd_out := 0;
   undefine wbuf[w];
@@ -184,9 +169,7 @@ begin
   for t: Txn do
     take_txn(t);
     tstate[t] := T_IDLE;
-    undefine is_read[t];
     undefine expect[t];
-    wr_issued[t] := false;
   endfor;
   for w: Wr do
     emsg[w] := E_NONE;
@@ -195,19 +178,16 @@ begin
     clear_wr(w);
   endfor;
   qmsg := Q_NONE;
-  for p: Port do
-    ops[p] := 0;
-  endfor;
   rd_credit := NRD;
   wr_credit := NWR;
   for e: Rd do
     clear_rd(e);
   endfor;
-  next_seq := 0;
   for l: Lane do
-    dram[l] := 0;
-    gold[l] := 0;
+    dram[l].written := false;
+    undefine dram[l].txn;
   endfor;
+  gold := dram;
   inflight := 0;
   sched := S_RUN;
   seq := SQ_IDLE;
@@ -220,62 +200,51 @@ end;
 
 -- ports
 
-ruleset p: Port do
+ruleset t: Txn do
   rule "port sends a read"
-    ops[p] < budget(p) & rd_credit > 0
+    tstate[t] = T_IDLE & rd_credit > 0
   ==>
-  var
-    t: Txn;
   begin
-    t := txn_of(p);
-    ops[p] := ops[p] + 1;
     rd_credit := rd_credit - 1;
-    tstate[t] := T_SENT;
-    is_read[t] := true;
+    tstate[t] := T_READ;
     put_txn(t, RD_REQ);
   end;
 
   ruleset full: boolean do
     rule "port sends a write"
-      ops[p] < budget(p) & wr_credit > 0
+      tstate[t] = T_IDLE & wr_credit > 0
     ==>
-    var
-      t: Txn;
     begin
-      t := txn_of(p);
-      ops[p] := ops[p] + 1;
       wr_credit := wr_credit - 1;
-      tstate[t] := T_SENT;
-      is_read[t] := false;
+      tstate[t] := T_WRITE;
       put_txn(t, WR_BEAT);
       tfull[t] := full;
     end;
   endruleset;
-endruleset;
 
-ruleset t: Txn do
   rule "port receives"
     tmsg[t] = B_RESP | tmsg[t] = RD_DATA | tmsg[t] = RD_CMD
   ==>
   begin
-    if tstate[t] != T_SENT then
-      error "response for a transaction that is not outstanding";
-    endif;
     if tmsg[t] = B_RESP then
-      if is_read[t] then
-        error "write response for a read";
+      if tstate[t] = T_WRITE then
+        tstate[t] := T_ACKED;
+      elsif tstate[t] = T_ISSUED then
+        tstate[t] := T_DONE;
+      else
+        error "write response for a transaction that is not an outstanding write";
       endif;
     else
-      if !is_read[t] then
-        error "read data for a write";
+      if tstate[t] != T_READ then
+        error "read data for a transaction that is not an outstanding read";
       endif;
       assert tdata[t] = expect[t] "read returned data other than the latest write before it";
       undefine expect[t];
       if tmsg[t] = RD_CMD then
         inflight := inflight - 1;
       endif;
+      tstate[t] := T_DONE;
     endif;
-    tstate[t] := T_DONE;
     take_txn(t);
   end;
 endruleset;
@@ -345,11 +314,10 @@ ruleset t: Txn do
     wq[w].state := W_ALLOC;
     wq[w].full := tfull[t];
     wq[w].txn := t;
-    wbuf[w][0] := t + 1;
+    wbuf[w][0].written := true;
+    wbuf[w][0].txn := t;
     if tfull[t] then
-      wbuf[w][1] := t + 1;
-    else
-      wbuf[w][1] := 0;
+      wbuf[w][1] := wbuf[w][0];
     endif;
     take_txn(t);
   end;
@@ -360,24 +328,27 @@ ruleset w: Wr do
   rule "queue enters a write"
     wq[w].state = W_ALLOC
   ==>
+  var
+    older: 0..NWR;
   begin
     for l: Lane do
       if wq[w].full | l = 0 then
-        gold[l] := wq[w].txn + 1;
+        gold[l] := wbuf[w][l];
       endif;
     endfor;
     for e: Rd do
       wq[w].dep_r[e] := rq[e].valid;
     endfor;
+    older := 0;
     for u: Wr do
       if u != w & wq[u].state = W_LIVE then
         wq[w].dep_w[u] := !wq[u].issued;
         wq[u].sup := true;
+        older := older + 1;
       endif;
     endfor;
     wq[w].state := W_LIVE;
-    wq[w].seq := next_seq;
-    next_seq := next_seq + 1;
+    wq[w].age := older;
     put_txn(wq[w].txn, B_RESP);
   end;
 
@@ -386,6 +357,11 @@ ruleset w: Wr do
     & !(exists e: Rd do rq[e].valid & rq[e].fwd & rq[e].src = w endexists)
   ==>
   begin
+    for v: Wr do
+      if wq[v].state = W_LIVE & wq[v].age > wq[w].age then
+        wq[v].age := wq[v].age - 1;
+      endif;
+    endfor;
     clear_wr(w);
     wr_credit := wr_credit + 1;
   end;
@@ -450,10 +426,15 @@ ruleset w: Wr do
     t: Txn;
   begin
     t := wq[w].txn;
-    assert !wr_issued[t] "write issued twice";
+    if tstate[t] = T_WRITE then
+      tstate[t] := T_ISSUED;
+    elsif tstate[t] = T_ACKED then
+      tstate[t] := T_DONE;
+    else
+      error "write issued twice";
+    endif;
     assert !(exists v: Wr do v != w & wq[v].state = W_LIVE & !wq[v].issued
-             & wq[v].seq < wq[w].seq endexists) "writes issued out of entry order";
-    wr_issued[t] := true;
+             & wq[v].age < wq[w].age endexists) "writes issued out of entry order";
     for l: Lane do
       if wq[w].full | l = 0 then
         dram[l] := wbuf[w][l];
@@ -573,15 +554,14 @@ end;
 -- all work done: check the final contents and start again, so that only a real hang
 -- is left without a way forward
 rule "all transactions complete"
-  (forall p: Port do ops[p] = budget(p) endforall)
-  & (forall t: Txn do tstate[t] = T_DONE & tmsg[t] = T_NONE endforall)
+  (forall t: Txn do tstate[t] != T_IDLE & tmsg[t] = T_NONE endforall)
   & (forall e: Rd do !rq[e].valid endforall)
   & (forall w: Wr do wq[w].state = W_FREE & emsg[w] = E_NONE & fwd_done[w] = 0 endforall)
   & qmsg = Q_NONE & sched = S_RUN & seq = SQ_DONE
 ==>
 begin
   for t: Txn do
-    assert is_read[t] | wr_issued[t] "write never reached the device";
+    assert tstate[t] = T_DONE "transaction lost";
   endfor;
   assert dram = gold "memory differs from the last write in entry order";
   reset_all();

@@ -26,7 +26,7 @@ type
   Lane: 0..1;
   Txn: 0..NTXN-1;
   Val: 0..NTXN;
-  Seq: 0..NTXN;
+  Age: 0..NWR-1;
   Data: array [Lane] of Val;
 
   WrState: enum { W_FREE, W_ALLOC, W_LIVE };
@@ -39,7 +39,6 @@ type
     src: Wr;
     txn: Txn;
     exp: Data;
-    seq: Seq;
   end;
 
   WrEntry: record
@@ -50,7 +49,7 @@ type
     dep_r: array [Rd] of boolean;
     dep_w: array [Wr] of boolean;
     txn: Txn;
-    seq: Seq;
+    age: Age;
   end;
 
   Copy: record
@@ -74,7 +73,6 @@ var
   wr_issued: array [Txn] of boolean;
   b_sent: array [Txn] of boolean;
   is_read: array [Txn] of boolean;
-  next_seq: Seq;
   quiesce: QuiesceState;
   quiesce_used: boolean;
 
@@ -138,7 +136,6 @@ begin
   undefine rq[e].src;
   undefine rq[e].txn;
   undefine rq[e].exp;
-  undefine rq[e].seq;
 end;
 
 procedure clear_wr(w: Wr);
@@ -154,7 +151,7 @@ begin
     wq[w].dep_w[v] := false;
   endfor;
   undefine wq[w].txn;
-  undefine wq[w].seq;
+  undefine wq[w].age;
   undefine wbuf[w];
 end;
 
@@ -192,7 +189,6 @@ begin
     b_sent[t] := false;
     undefine is_read[t];
   endfor;
-  next_seq := 0;
   quiesce := Q_OFF;
   quiesce_used := false;
 end;
@@ -241,6 +237,7 @@ var
   mw: Wr;
   nw: Wr;
   t: Txn;
+  older: 0..NWR;
   p: Port;
   found: boolean;
 begin
@@ -278,16 +275,17 @@ begin
     for e: Rd do
       wq[ew].dep_r[e] := old_rq[e].valid & !(SAME_CYCLE_ISSUE & issue_rd & ir = e);
     endfor;
+    older := 0;
     for v: Wr do
       wq[ew].dep_w[v] := v != ew & old_wq[v].state = W_LIVE & !old_wq[v].issued
                          & !(SAME_CYCLE_ISSUE & issue_wr & iw = v);
       if v != ew & old_wq[v].state = W_LIVE then
         wq[v].sup := true;
+        older := older + 1;
       endif;
     endfor;
     wq[ew].state := W_LIVE;
-    wq[ew].seq := next_seq;
-    next_seq := next_seq + 1;
+    wq[ew].age := older;
     t := old_wq[ew].txn;
     assert !b_sent[t] "write completed twice";
     b_sent[t] := true;
@@ -371,7 +369,7 @@ begin
     t := old_wq[iw].txn;
     assert !wr_issued[t] "write issued twice";
     assert !(exists v: Wr do v != iw & old_wq[v].state = W_LIVE & !old_wq[v].issued
-             & old_wq[v].seq < old_wq[iw].seq endexists) "writes issued out of entry order";
+             & old_wq[v].age < old_wq[iw].age endexists) "writes issued out of entry order";
     wr_issued[t] := true;
     for l: Lane do
       if old_wq[iw].full | l = 0 then
@@ -413,9 +411,14 @@ begin
     clear_copy(dp-NWR-1);
   endif;
 
-  -- frees take effect at the edge
+  -- frees take effect at the edge, and younger live writes move up in age
   for w: Wr do
     if freeing[w] then
+      for v: Wr do
+        if v != w & wq[v].state = W_LIVE & wq[v].age > wq[w].age then
+          wq[v].age := wq[v].age - 1;
+        endif;
+      endfor;
       clear_wr(w);
     endif;
   endfor;
@@ -430,8 +433,6 @@ begin
     endif;
     rq[ne].txn := nr_txn;
     rq[ne].exp := nr_exp;
-    rq[ne].seq := next_seq;
-    next_seq := next_seq + 1;
   endif;
 
   -- write beat allocates an entry registered free at the start of the cycle
