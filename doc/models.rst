@@ -4,8 +4,9 @@ Queue models
 The ordering rules of the channel queue are checked with two Murphi models in ``model/``:
 ``queue_msg.m`` states the rules as agents that exchange messages, and ``queue_pipe.m`` follows the queue's
 entry and issue pipeline cycle by cycle with its tables. ``make model`` runs both with rumur, compiles the
-generated C with ``-O2 -mcx16``, runs each verifier on two threads with a limit of five minutes, and fails
-if a model does not pass or a tool is missing. It is not part of CI.
+generated C with ``-O2 -mcx16`` and runs each verifier on two threads with a limit of five minutes. It fails
+if a model does not pass, if a verifier is cut off at the limit, or if a tool is missing. It is not part of
+CI.
 
 Both models use one chunk, so every entry matches every other. The chunk has two byte lanes. A full write
 sets both lanes and is issued as WR, a partial write sets lane 0 only and is issued as MWR. Every write
@@ -15,7 +16,9 @@ are entered into the channel queue, with a write ordered before a read that ente
 Checks
 ------
 
-Both models check the same properties.
+Both models check the same properties, except bus ownership, which only the message model checks. In the
+pipeline model the scheduler's issue choice is masked while quiesce is requested or granted, so bus
+ownership is assumed there rather than checked.
 
 =================== ==========================================================================================
 Property            Check
@@ -24,6 +27,8 @@ data                A read returns, per lane, the value of the latest write ente
 order               A write issues only when no older write to the chunk is unissued. At the end of a run the
                     device holds the value of the last write entered.
 exactly once        Every read is answered once, every write is acknowledged once and issued once.
+ownership           No read or write is issued, and no data transfer is in flight, while the sequencer owns
+                    the bus. A write entry is not reused while a read entry or a forward copy refers to it.
 deadlock            No reachable state is stuck (rumur's stuttering detection). A run that has completed every
                     transaction starts again, so only a hang is left without a way forward.
 invariants          A read waits only on a live write entry. A forward source is a live write entry. At most
@@ -59,9 +64,17 @@ Message         From, to                   Meaning
 A write is allocated by its beat and entered into the write queue by a later step, so reads can pass it in
 between. The model has no cycles, so a read and a write that enter together appear as the write entering
 first and the read right after it, which is one of the orders it explores. An issue and the queue update are
-one step, as they are at one clock edge. The device applies
-commands in issue order. Each run contains one quiesce, which may fall anywhere. Port 0 and port 1 each
-send two transactions, each a read, a full write or a partial write, into two read and two write entries.
+one step, as they are at one clock edge. The device applies commands in issue order. Each run contains one
+quiesce, which may fall anywhere. Four transactions, two from each port, are sent into two read and two
+write entries, and each is a read, a full write or a partial write.
+
+The model keeps no state per port, so a transaction does not record its port, and the two ports' budgets
+of two become one budget of four. Transactions, read entries and write entries are scalarsets, so rumur
+stores one state for each class of states that differ only in their numbering. A lane value is either the
+device's initial value or the number of the write that stored it. The order of live write entries is held
+as an age (the number of live writes entered before the entry), not as a running count. A transaction that
+is finished returns to one state whatever its kind. A new read or write takes the first free entry, which
+keeps the symmetry because a free entry has no defined field other than its cleared flags.
 
 Pipeline model
 --------------
@@ -78,7 +91,8 @@ buffer data, the write-buffer pending state (write data outstanding, forward cop
 forward copies in flight. A write chunk has one beat, is allocated in its beat cycle and enters the write
 queue in the next cycle. A write entry is freed when it has issued, its pending state is clear and no read
 entry forwards from it, all as registered at the start of the cycle. Port 0 sends three transactions and
-port 1 two, into two read and two write entries.
+port 1 two, into two read and two write entries. As in the message model, write order is held as an age.
+The pipeline model uses no scalarsets, because its rule picks entries and copy slots by number.
 
 Only the three bypasses that the design states are in the model, each behind a constant:
 
@@ -90,23 +104,44 @@ Constant             Bypass
 ``FREE_GUARD``       A write entry is not freed in a cycle in which an entering read forwards from it.
 ==================== =====================================================================================
 
-``make model`` also checks a copy with each constant cleared and requires the verifier to find the
-counterexample listed below.
+Faults
+------
+
+``make model`` also checks copies of the models with one fault each, and requires the verifier to stop at
+the counterexample listed under Results. A copy runs on one thread, so that it stops at the same
+counterexample on every run. The pipeline copies clear one bypass constant each. The message copies change
+one line each, one for every property that the message model checks:
+
+===================== ===================================================================================
+Copy                  Fault
+===================== ===================================================================================
+``msg_early_grant``   The scheduler grants quiesce without waiting for the data transfers in flight.
+``msg_drain_grant``   The scheduler grants quiesce only once the read queue is empty.
+``msg_no_raw``        An entering read does not wait on the unissued partial write of its chunk.
+``msg_no_waw``        An entering write does not wait on the older unissued write of its chunk.
+``msg_no_free_guard`` A write entry is freed while a read entry still forwards from it.
+===================== ===================================================================================
 
 Results
 -------
 
-======================== =========================================================== ========= =========
-Run                      Outcome                                                     States    Time
-======================== =========================================================== ========= =========
-``queue_msg``            no error                                                    9,535,999 78 s
-``queue_pipe``           no error                                                    520,045   28 s
-``SAME_CYCLE_ISSUE`` off a read waits on a write that has issued and been freed (R2)           under 1 s
-``SAME_CYCLE_ENTRY`` off a read returns data older than the write entered with it              under 1 s
-``FREE_GUARD`` off       a read forwards from a freed write entry                              under 1 s
-======================== =========================================================== ========= =========
+======================== ============================================================= ======= ====
+Run                      Outcome                                                       States  Time
+======================== ============================================================= ======= ====
+``queue_msg``            no error                                                      212,185 9 s
+``queue_pipe``           no error                                                      347,894 38 s
+``msg_early_grant``      a transfer is in flight while the sequencer owns the bus      789     0 s
+``msg_drain_grant``      deadlock, the stopped scheduler never empties the read queue  23,035  1 s
+``msg_no_raw``           a read returns data older than the partial write before it    721     0 s
+``msg_no_waw``           writes issue out of entry order                               791     0 s
+``msg_no_free_guard``    a read forwards from a freed write entry                      2,505   0 s
+``SAME_CYCLE_ISSUE`` off a read waits on a write that has issued and been freed (R2)   16,269  1 s
+``SAME_CYCLE_ENTRY`` off a read returns data older than the write entered with it      367     0 s
+``FREE_GUARD`` off       a read forwards from a freed write entry                      10,053  1 s
+======================== ============================================================= ======= ====
 
-The times were measured on two threads of a shared machine.
+The figures are from ``make model`` on a shared eight-core machine with a load average of about 90. The
+whole target took two minutes, most of it spent compiling the generated verifiers.
 
 Findings and decisions
 ----------------------
@@ -138,6 +173,14 @@ them.
 Limits
 ------
 
+The reductions leave out no behavior of the models, only their numbering. The message model does not
+record which port sent a transaction, which entry holds it or the absolute order in which writes entered.
+The pipeline model does not record an entry order for reads, which no rule used. No size was reduced, so
+the sizes below are those at which the models were written. The heuristic symmetry reduction of rumur can
+store more than one state of a class, which costs run time but loses no state. Before the reductions,
+``make model`` found 9,535,999 states in the message model and 520,045 in the pipeline model, and on a
+loaded machine the message model did not finish within the five-minute limit.
+
 The models leave out:
 
 * addresses other than the one chunk, rows, banks, ranks and all DRAM timing;
@@ -151,7 +194,9 @@ The models leave out:
 Directed tests
 --------------
 
-Each counterexample is a directed case of the top-level tests.
+Each counterexample of a cleared bypass constant is a directed case of the top-level tests. The message
+copies are faults put into the model to show that its checks can fail, not findings about the design, so
+they have no directed case of their own.
 
 ================================ ======================================================================
 Case                             Stimulus and expected result
