@@ -121,7 +121,7 @@ and fast corners, and its routed netlist is proved equal to the copy's RTL.
 | Test-plan cover points | 15 of 17 items with every bin hit | `make coverage` (outside CI) |
 | Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
 | Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset | `make gls` |
-| Murphi models of the queue ordering rules | in the last run, on a loaded machine, the pipeline model and its three planted faults behaved as expected (520,045 states in 48 s), and the message model gave no result within its 300 s limit, which fails the target | `make model` (outside CI) |
+| Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
 The last `make coverage` run took 34 minutes on this eight-core machine and failed. Three rows failed under
 Verilator although they pass in the simulator of `make test`: `cover_seq` (no PHY-update acknowledge after the
@@ -153,7 +153,5 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
-- `make model` failed in its last run: the message model of the queue ordering rules gave no result within
-  its 300 s limit while other runs loaded the machine. It had completed in about two minutes before.
 - The layout SDC repeats the budgets of `syn/fly_top.sdc` with the ports on a virtual clock, so the two must be
   kept in step by hand. The 50 ps uncertainty also applies to hold, which makes the router add many buffers.
