@@ -597,19 +597,18 @@ task automatic test_cover_seq();
   start = cycle;
   while (phy_phyupd_req !== 1'b1 && cycle - start < 200) @(posedge clk);
   repeat (2) @(posedge clk);
-  force tb_top.phy_phyupd_req = 1'b0;
+  tb_top.phyupd_withdraw <= 1'b1;
   repeat (20) @(posedge clk);
   wait_seq_idle(4000);
   if (phy_phyupd_ack !== 1'b0) tb_error("phy_phyupd_ack raised for a request that had fallen");
-  // the net follows the model again through a second force, because a release alone left it low in one simulator
-  force tb_top.phy_phyupd_req = tb_top.u_phy.phy_phyupd_req;
+  @(posedge clk);
+  tb_top.phyupd_withdraw <= 1'b0;
   start = cycle;
   while (phy_phyupd_ack !== 1'b1 && cycle - start < 2000) @(posedge clk);
   if (phy_phyupd_ack !== 1'b1) tb_error("no acknowledge for the phy update requested again");
   phy_knobs.phyupd_request = 0;
   repeat (100) @(posedge clk);
   wait_seq_idle(4000);
-  release tb_top.phy_phyupd_req;
   send(make(0, 0, 34'h0020_0000, 7));
   wait_done();
 endtask

@@ -94,6 +94,12 @@ module tb_top;
   logic                              phy_phyupd_ack;
   logic                              dram_reset_n;
 
+  // a test withdraws the phy update request at the controller while the model keeps it raised
+  logic                              model_phyupd_req;
+  logic                              phyupd_withdraw = 1'b0;
+
+  assign phy_phyupd_req = model_phyupd_req && !phyupd_withdraw;
+
   // clock, its period set by the phy model's set point
   int clk_sp;
 
@@ -324,7 +330,7 @@ module tb_top;
     .phy_init_complete(phy_init_complete),
     .phy_ctrlupd_req  (phy_ctrlupd_req),
     .phy_ctrlupd_ack  (phy_ctrlupd_ack),
-    .phy_phyupd_req   (phy_phyupd_req),
+    .phy_phyupd_req   (model_phyupd_req),
     .phy_phyupd_ack   (phy_phyupd_ack),
     .dev_cmd_valid    (dev_cmd_valid),
     .dev_cmd          (dev_cmd),
