@@ -155,6 +155,14 @@ What a high-priority read can still lose is what was picked before these rules s
 closed on its bank, a per-bank refresh of its bank, and single restarts of tRRD, tFAW, tCCD, tWTR or tRTRS.
 The bound of the specification allows for these, and the ``sched_hp`` proofs check it at their own size.
 
+In all-bank refresh mode a high-priority read can also wait for one REFab and the PREab before it. That REFab
+was either picked no later than the cycle in which the rules above first see the read, or forced in the second
+half of its refresh interval (see Refresh and power). tRFCab is longer than the per-bank refresh that the bound
+allows for, so in this mode the bound of the specification can be missed by up to the time that this REFab and
+its PREab take. More REFabs can stand in front of the read only while the debt of its rank is above the
+postpone limit, as after ``POSTPONE_MAX`` is lowered below the debt, or while a switch waits for the ranks to
+pay down to their targets.
+
 Read and write turns count only unblocked entries. A write turn starts when a promoted write is ready, which
 goes ahead of high-priority reads because a high-priority read waits on it, or when no urgent read is ready
 and an over-age write is ready, the write count reaches ``WR_HI`` or no read is ready. It ends when no write is
@@ -196,6 +204,12 @@ rank. Power-down entry keeps its place ahead of refresh that is not forced. A fo
 the scheduler takes it, but only while its rank still offers a forced candidate, so one raised by a switch
 wait does not outlive the wait. A forced poll is picked again every cycle and can give way to a forced
 refresh, because an MRR can wait long for the data bus under a stream of writes.
+
+In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
+half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the
+middle of the interval, which leaves half an interval for it to issue before the next expiry would take the
+debt past the limit. A debt above the limit and a switch wait force the refresh at once, and per-bank mode
+keeps a forced REFpb away from high-priority banks instead.
 
 The device may report a hotter MR4 code at any poll, and the scheduler cannot know it before the data is back.
 The refresh unit therefore asks for derating from the first poll request until the results of the rank's

@@ -170,6 +170,17 @@ module fly_refresh_rank
     end
   end
 
+  // first half of the interval
+  logic early_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_q <= 1'b0;
+    end else begin
+      early_q <= timer_expire || (timer_q > (interval_q >> 1));
+    end
+  end
+
   // refresh owed from a self-refresh exit
   // These units are paid first and stay out of the overdue count, because the device
   // left self-refresh fully refreshed. An expiry within tXSR would otherwise be overdue.
@@ -410,6 +421,7 @@ module fly_refresh_rank
   logic                 refresh_unforced;
   logic                 refresh_owed;
   logic                 switch_pay;
+  logic                 hp_defer;
   logic                 pde_first;
   logic                 forced_pb;
 
@@ -418,7 +430,11 @@ module fly_refresh_rank
   assign debt_owed   = (debt_q > DEBT_W'(0));
   assign credit_open = (debt_q > debt_floor);
   assign switch_pay  = switch_wait && (debt_q > target_q);
-  assign debt_forced = (debt_owed && (debt_q >= debt_limit)) || switch_pay;
+  // An all-bank refresh that has just reached the limit waits in the first half of the
+  // interval while the rank has a high-priority request, so that a queued read is not put
+  // behind a REFab. The second half leaves time to refresh before the debt passes the limit.
+  assign hp_defer    = !per_bank && early_q && (|bank_hp) && (debt_q == debt_limit);
+  assign debt_forced = (debt_owed && (debt_q >= debt_limit) && !hp_defer) || switch_pay;
   assign wake_pd     = rank_pending || debt_forced || poll_due_q || want_sr;
   // a switch waiting in per-bank mode pays up to eight units with one REFab
   assign forced_pb   = per_bank && !(switch_pay && debt_owed);

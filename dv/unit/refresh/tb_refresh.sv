@@ -820,6 +820,60 @@ module tb_refresh;
     check(overdue_count == 0, "no overdue");
   endtask
 
+  // cycles from rank 0 reaching its postpone limit to its next REFab
+  task automatic limit_to_refab(int limit, output int delay);
+    int count;
+    int waited;
+    waited = 0;
+    while ((debt_exact(0) >= limit) && (waited < 4 * REFI)) begin
+      cycles(1);
+      waited++;
+    end
+    while ((debt_exact(0) < limit) && (waited < 4 * REFI)) begin
+      cycles(1);
+      waited++;
+    end
+    count = refab_count[0];
+    delay = 0;
+    while ((refab_count[0] == count) && (delay < 2 * REFI)) begin
+      cycles(1);
+      delay++;
+    end
+  endtask
+
+  // an all-bank refresh at the limit waits for a high-priority request in the first half
+  // of its interval and goes before the next expiry
+  task automatic test_hp_defer();
+    int delay;
+    int count;
+    $display("-- all-bank refresh at the limit beside a high-priority request");
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd2;
+    start_traffic();
+    limit_to_refab(2, delay);
+    check_range(delay, 0, 4, "REFab at the limit goes at once without a high-priority request");
+    banks_hp[0][3] = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      limit_to_refab(2, delay);
+      check_range(delay, REFI / 2 - 2, REFI / 2 + 4, "REFab at the limit waits half an interval");
+    end
+
+    // the request leaves while the refresh waits
+    while (debt_exact(0) >= 2) cycles(1);
+    while (debt_exact(0) < 2) cycles(1);
+    cycles(REFI / 4);
+    banks_hp = '0;
+    count    = refab_count[0];
+    delay    = 0;
+    while ((refab_count[0] == count) && (delay < REFI)) begin
+      cycles(1);
+      delay++;
+    end
+    check_range(delay, 0, 4, "REFab goes at once when the request has left");
+    check(overdue_count == 0, "debt never passes the limit at an expiry");
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -845,6 +899,7 @@ module tb_refresh;
       "refresh_switch_wait_pb": test_switch_wait(1'b1);
       "refresh_poll_yield": test_poll_yield(1'b0);
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
+      "refresh_hp_defer": test_hp_defer();
       "refresh_all": begin
         test_idle_all_bank();
         test_postpone();
@@ -861,6 +916,7 @@ module tb_refresh;
         test_poll_yield(1'b0);
         test_poll_yield(1'b1);
         test_sp_change();
+        test_hp_defer();
       end
       default: begin
         $error("unknown test %s", test);
