@@ -139,30 +139,63 @@ are due, in the mode its plusargs choose. The device model must then see no more
 postponed.
 
 The reference model checks every response and every read byte, and the timing monitor and the device models
-check every command. The high-priority bound checker runs (``+HP_BOUND``) in per-bank refresh mode, for which
-the bound is specified. It is left off in all-bank mode, where a high-priority read can wait for tRFCab. At
-the end the sequencer must not be halted, the active set point must be the expected one and SEQ_FAULT must be
-clear. REF_OVERDUE is not checked, because a write that lowers ``POSTPONE_MAX`` below the debt raises it as
-specified.
+check every command. At the end the sequencer must not be halted, the active set point must be the expected
+one and SEQ_FAULT must be clear. REF_OVERDUE is not checked, because a write that lowers ``POSTPONE_MAX`` below
+the debt raises it as specified.
 
-Each probe is compared against the bound of the set point at which it was accepted, its unloaded latency plus
-tRC, tRFCpb and 16 cycles of that set point's bank, and the worst probe per set point is printed as
-``regress_hp_latency_spN``. A probe is left out when a switch or a self-refresh request overlaps it, or when an
-SRX falls before its end and less than tXSR + 8 tpbR2pbR + tRFCab + tRFCpb before its start, because the
-specification excludes these cases. A self-refresh request waits until no probe is in flight, and no probe
-is sent until 1,000 cycles after the request is cleared, because a rank held in self-refresh stops its reads.
-With the checker on, a switch waits in the same way and no high-priority read is sent until 200 cycles after
-its response. The checker cannot tell that a switch is pending, and the refresh paid down before the dispatch
-can hold a read for tRFCab. In all-bank mode high-priority reads run through the switches.
-The figure is a check in per-bank refresh mode, for which the bound is specified. In all-bank mode it is
-printed with ``_all_bank`` in its name and does not decide the test.
-
-Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, and two rows run
-``regress_write_stream`` in per-bank refresh mode. ``make regress`` runs
-seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that
+Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, two rows run
+``regress_write_stream`` in per-bank refresh mode, and one row runs ``regress_hp_all_bank`` (see
+`High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that
 passed and the seeds that failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or
 nine seeds. Its logs are in ``build/regress``. MR4 rate changes, PHY and controller updates and resets are
 left to their directed tests.
+
+High-priority bound
+~~~~~~~~~~~~~~~~~~~
+
+Each probe is compared against the bound of the set point at which it was accepted, its unloaded latency plus
+tRC, tRFCpb and 16 cycles of that set point's bank. The worst probe per set point is printed as
+``regress_hp_latency_spN``, with ``_all_bank`` added to the name in all-bank refresh mode.
+
+High-priority reads and switches run together in every mode. A probe is left out of the figure in the cases
+that the specification excludes:
+
+* It overlaps a switch window. The window opens when the testbench raises ``fc_req_valid`` or starts the APB
+  write of ``SEQ_CTRL.FC_REQ``, so it covers the wait for dispatch, in which refresh debt is paid down with
+  forced refresh. It closes at the later of the response on ``fc_rsp_valid`` and the first traffic command
+  (ACT, RD, WR or MWR on either channel) after the switch's frequency-change handshake, which is where the
+  blackout ends. A switch that aborts before its handshake closes its window at the first traffic command
+  from the response on, because RELEASE cannot be seen at the ports.
+* A self-refresh request overlaps it, or an SRX falls before its end and less than tXSR + 8 tpbR2pbR +
+  tRFCab + tRFCpb before its start.
+
+A self-refresh request waits until no probe is in flight, and no probe is sent until 1,000 cycles after the
+request is cleared, because a rank held in self-refresh stops its reads. The numbers of probes left out for
+switches and for self-refresh are printed at the end.
+
+The figure decides the test in per-bank refresh mode, for which the specification states the bound, and in
+all-bank mode when the checker is turned on with ``+HP_BOUND``. The ``regress`` rows in all-bank mode print it
+without deciding. The test ``regress_hp_all_bank`` runs the same stimulus in all-bank refresh mode with the
+figure deciding against the same limit, because the requirement asks for the bound under any best-effort
+load.
+
+For every probe past its bound the test prints a line with its channel, rank and bank, a cause and the
+commands of its channel from tRFCab before its AR handshake to its last R beat. ACT, PRE and CAS commands are
+listed only for the probe's bank from the handshake on, and counted for its rank. The causes are these, and a
+probe can have several:
+
+====================== =================================================================================
+Cause                  Commands seen
+====================== =================================================================================
+refab_at_arrival       a REFab of the probe's rank running at its AR handshake
+refab_after_arrival    one REFab of the probe's rank issued after the handshake
+refab_more_than_one    more than one REFab of the probe's rank, running or issued
+refab_other_rank       a REFab of the other rank issued after the handshake
+refpb, preab           a REFpb or PREab of the probe's rank issued after the handshake
+mr4_mrr                an MRR of MR4 to the probe's rank issued after the handshake
+pdx, srx               a power-down or self-refresh exit of the probe's rank after the handshake
+no_refresh_or_mrr      none of the above
+====================== =================================================================================
 
 Cover points
 ------------

@@ -16,19 +16,68 @@ bit regress_hp_pause;
 bit regress_hp_busy;
 int regress_hp_port;
 bit regress_hp_bound;
+bit regress_all_bank_only;
 int regress_max_open;
 
-// switch or self-refresh in progress
+// self-refresh request in progress
 bit regress_disturbed;
 int regress_disturb_count;
+bit regress_switching;
+
+// switch windows, from the request to the end of the blackout, -1 while open
+longint switch_start[$];
+longint switch_end[$];
 
 // high-priority probes per set point
 longint hp_alone[NUM_SP];
 longint hp_worst[NUM_SP];
 int     hp_probes[NUM_SP];
-int     hp_excluded;
+int     hp_excluded_switch;
+int     hp_excluded_sr;
 int     hp_misses;
 string  hp_miss_log[$];
+
+// phy commands of the last few thousand cycles, for the cause of a miss
+typedef struct {
+  longint               cycle;
+  cmd_e                 code;
+  logic [NUM_RANKS-1:0] cs;
+  logic [BANK_W-1:0]    bank;
+  logic [MA_W-1:0]      ma;
+} regress_cmd_t;
+
+bit           regress_cmd_log_on;
+regress_cmd_t regress_cmd_log[NUM_CH][$];
+longint       regress_handshake_cycle = -1;
+longint       regress_traffic_after_handshake = -1;
+longint       regress_last_traffic = -1;
+bit           regress_init_start_q;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (phy_init_start === 1'b1 && !regress_init_start_q) begin
+      regress_handshake_cycle = cycle;
+      regress_traffic_after_handshake = -1;
+    end
+    regress_init_start_q = phy_init_start === 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tb_top.phy_cmd_valid[ch] !== 1'b1) continue;
+      if (tb_top.phy_cmd[ch] inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR}) begin
+        regress_last_traffic = cycle;
+        if (regress_handshake_cycle >= 0 && regress_traffic_after_handshake < 0) begin
+          regress_traffic_after_handshake = cycle;
+        end
+      end
+      if (regress_cmd_log_on) begin
+        regress_cmd_log[ch].push_back('{cycle, cmd_e'(tb_top.phy_cmd[ch]), tb_top.phy_cs[ch], tb_top.phy_bank[ch],
+                                        tb_top.phy_ma[ch]});
+        while (regress_cmd_log[ch].size() > 0 && regress_cmd_log[ch][0].cycle < cycle - 4000) begin
+          void'(regress_cmd_log[ch].pop_front());
+        end
+      end
+    end
+  end
+end
 
 // event counts for the summary
 int regress_switches;
@@ -47,6 +96,7 @@ task automatic regress_mode();
   if (!$value$plusargs("BYTE=%d", regress_byte)) regress_byte = $urandom_range(0, 1);
   if (!$value$plusargs("RANKS=%d", regress_ranks)) regress_ranks = $urandom_range(1, 2);
   if (!$value$plusargs("PERBANK=%d", regress_per_bank)) regress_per_bank = $urandom_range(0, 1);
+  if (regress_all_bank_only) regress_per_bank = 0;
   $display("regress mode: set point %0d, %s, %0d rank%s, %s refresh", regress_sp, regress_byte ? "byte mode" : "x16",
            regress_ranks, regress_ranks == 2 ? "s" : "", regress_per_bank ? "per-bank" : "all-bank");
 
@@ -155,6 +205,88 @@ function automatic bit regress_near_srx(fly_tb_txn t, int sp);
   return 0;
 endfunction
 
+// a switch window that overlaps the probe
+function automatic bit regress_near_switch(fly_tb_txn t);
+  foreach (switch_start[i]) begin
+    if (switch_start[i] <= t.done_cycle && (switch_end[i] < 0 || switch_end[i] >= t.accept_cycle)) return 1;
+  end
+  return 0;
+endfunction
+
+// commands on the probe's channel that can stand between its arrival and its data
+function automatic string regress_miss_cause(fly_tb_txn t, int sp, output string seen);
+  dram_loc_t loc;
+  longint rfc_ab;
+  int refab_arrival;
+  int refab_during;
+  int refab_other;
+  int refpb;
+  int preab;
+  int mr4;
+  int pdx;
+  int srx;
+  int acts;
+  int cas;
+  string cause;
+  loc = map_addr(t.addr);
+  rfc_ab = longint'(tim_bank[sp].rfc_ab);
+  refab_arrival = 0;
+  refab_during = 0;
+  refab_other = 0;
+  refpb = 0;
+  preab = 0;
+  mr4 = 0;
+  pdx = 0;
+  srx = 0;
+  acts = 0;
+  cas = 0;
+  seen = "";
+  for (int i = 0; i < regress_cmd_log[loc.ch].size(); i++) begin
+    regress_cmd_t c;
+    bit own_rank;
+    c = regress_cmd_log[loc.ch][i];
+    if (c.cycle > t.done_cycle || c.cycle + rfc_ab <= t.accept_cycle) continue;
+    own_rank = c.cs[loc.addr.rank];
+    if (c.cycle < t.accept_cycle) begin
+      if (c.code == CMD_REFAB && own_rank) refab_arrival++;
+      if (c.code inside {CMD_REFAB, CMD_REFPB, CMD_PREAB, CMD_MRR, CMD_SRX}) begin
+        seen = {seen, $sformatf(" %0d:%s/r%b", c.cycle - t.accept_cycle, c.code.name(), c.cs)};
+      end
+      continue;
+    end
+    case (c.code)
+      CMD_ACT: if (own_rank) acts++;
+      CMD_RD, CMD_WR, CMD_MWR: if (own_rank) cas++;
+      CMD_REFAB: if (own_rank) refab_during++; else refab_other++;
+      CMD_REFPB: if (own_rank) refpb++;
+      CMD_PREAB: if (own_rank) preab++;
+      CMD_MRR: if (own_rank && c.ma == MA_W'(4)) mr4++;
+      CMD_PDX: if (own_rank) pdx++;
+      CMD_SRX: if (own_rank) srx++;
+      default: ;
+    endcase
+    if (!(c.code inside {CMD_ACT, CMD_RD, CMD_WR, CMD_MWR, CMD_PRE})) begin
+      seen = {seen, $sformatf(" +%0d:%s/r%b", c.cycle - t.accept_cycle, c.code.name(), c.cs)};
+    end else if (own_rank && c.bank == loc.addr.bank) begin
+      seen = {seen, $sformatf(" +%0d:%s/b%0d", c.cycle - t.accept_cycle, c.code.name(), c.bank)};
+    end
+  end
+  seen = {seen, $sformatf(" (rank: %0d ACT, %0d CAS)", acts, cas)};
+
+  cause = "";
+  if (refab_arrival > 0) cause = {cause, "refab_at_arrival "};
+  if (refab_arrival + refab_during > 1) cause = {cause, "refab_more_than_one "};
+  else if (refab_during > 0) cause = {cause, "refab_after_arrival "};
+  if (refab_other > 0) cause = {cause, "refab_other_rank "};
+  if (refpb > 0) cause = {cause, "refpb "};
+  if (preab > 0) cause = {cause, "preab "};
+  if (mr4 > 0) cause = {cause, "mr4_mrr "};
+  if (pdx > 0) cause = {cause, "pdx "};
+  if (srx > 0) cause = {cause, "srx "};
+  if (cause == "") cause = "no_refresh_or_mrr ";
+  return cause.substr(0, cause.len() - 2);
+endfunction
+
 // high-priority reads, one at a time
 task automatic regress_hp_stream();
   fly_tb_txn t;
@@ -164,6 +296,9 @@ task automatic regress_hp_stream();
   bit eligible;
   longint latency;
   longint bound;
+  string cause;
+  string seen;
+  dram_loc_t loc;
   while (regress_running) begin
     repeat ($urandom_range(20, 200)) @(posedge clk);
     if (regress_hp_pause || !regress_running) continue;
@@ -185,18 +320,28 @@ task automatic regress_hp_stream();
     wait_txn(t, 40000);
     regress_hp_busy = 0;
     if (!probe || !t.done) continue;
-    if (!eligible || regress_disturb_count != disturb_count || regress_near_srx(t, sp)) begin
-      hp_excluded++;
+
+    // the specification leaves out switches and self-refresh exits
+    if (regress_near_switch(t) || sp != active_sp) begin
+      hp_excluded_switch++;
       continue;
     end
+    if (!eligible || regress_disturb_count != disturb_count || regress_near_srx(t, sp)) begin
+      hp_excluded_sr++;
+      continue;
+    end
+
     latency = t.done_cycle - t.accept_cycle;
     bound = hp_alone[sp] + regress_slack(sp);
     hp_probes[sp]++;
     if (latency > hp_worst[sp]) hp_worst[sp] = latency;
     if (latency > bound) begin
       hp_misses++;
-      hp_miss_log.push_back($sformatf("%s accepted at %0d: %0d cycles at set point %0d, bound %0d", t.describe(),
-                                      t.accept_cycle, latency, sp, bound));
+      loc = map_addr(t.addr);
+      cause = regress_miss_cause(t, sp, seen);
+      hp_miss_log.push_back($sformatf({"%s accepted at %0d: %0d cycles at set point %0d, bound %0d, ch%0d rank %0d ",
+                                       "bank %0d, cause %s, commands%s"}, t.describe(), t.accept_cycle, latency, sp,
+                                      bound, loc.ch, loc.addr.rank, loc.addr.bank, cause, seen));
     end
   end
 endtask
@@ -260,28 +405,39 @@ endtask
 // switch to another set point
 // A rank in self-refresh makes the script abort.
 task automatic regress_switch();
-  longint duration;
+  longint rsp_cycle;
+  longint limit;
   bit abort;
   int sp;
+  int window;
   sp = (active_sp + $urandom_range(1, NUM_SP - 1)) % NUM_SP;
 
-  // The bound checker does not know that a switch is pending, so with the checker on no high-priority read
-  // overlaps a switch, which the bound excludes anyway.
-  if (regress_hp_bound) begin
-    regress_hp_pause = 1;
-    while (regress_hp_busy) @(posedge clk);
-  end
-  regress_disturbed = 1;
-  regress_disturb_count++;
-  switch_to(sp, duration, abort, 1'($urandom_range(1)));
+  regress_switching = 1;
+  switch_start.push_back(cycle);
+  switch_end.push_back(-1);
+  window = switch_start.size() - 1;
+  if ($urandom_range(1)) reg_write(REG_SEQ_CTRL, {28'd0, 2'(sp), 2'b10});
+  else fc_request(sp);
+  fc_wait(abort, rsp_cycle);
+  if (!abort) active_sp = sp;
   regress_switches++;
   if (abort) regress_aborts++;
+
+  // The blackout ends at the first traffic command after RELEASE. Without a PHY handshake (an abort before
+  // it) RELEASE cannot be seen, so the first traffic command from the response on is taken.
+  limit = cycle + 4000;
+  if (regress_handshake_cycle > switch_start[window]) begin
+    while (regress_traffic_after_handshake < 0 && cycle < limit) @(posedge clk);
+    switch_end[window] = regress_traffic_after_handshake > rsp_cycle ? regress_traffic_after_handshake : rsp_cycle;
+  end else begin
+    while (regress_last_traffic < rsp_cycle && cycle < limit) @(posedge clk);
+    switch_end[window] = regress_last_traffic >= rsp_cycle ? regress_last_traffic : cycle;
+  end
+  $display("%0d: switch to set point %0d requested at %0d, answered at %0d%s, window closed at %0d", cycle, sp,
+           switch_start[window], rsp_cycle, abort ? " with abort" : "", switch_end[window]);
   check_active_sp(active_sp);
   if (hp_alone[active_sp] == 0) tb_error($sformatf("set point %0d has no unloaded latency", active_sp));
-  if (regress_hp_bound) repeat (200) @(posedge clk);
-  regress_disturb_count++;
-  regress_disturbed = 0;
-  regress_hp_pause = 0;
+  regress_switching = 0;
 endtask
 
 // self-refresh by request
@@ -339,7 +495,7 @@ task automatic test_regress();
   if (!$value$plusargs("COUNT=%d", count)) count = 2000;
   if (!$value$plusargs("EVENTS=%d", events)) events = 1;
   if (!$test$plusargs("WATCHDOG")) watchdog_cycles = 200 * longint'(count) + 400000;
-  regress_hp_bound = $test$plusargs("HP_BOUND");
+  regress_hp_bound = $test$plusargs("HP_BOUND") || regress_all_bank_only;
   regress_mode();
   bring_up(0);
   reg_write(REG_IRQ_ENABLE, 32'h1f);
@@ -364,6 +520,7 @@ task automatic test_regress();
   if (!$value$plusargs("MR4=%d", mr4_interval)) mr4_interval = 8;
   reg_write(REG_REF, {16'(mr4_interval), 16'h0028});
   regress_pacing();
+  regress_cmd_log_on = 1;
   regress_running = 1;
   fork
     regress_hp_stream();
@@ -372,7 +529,7 @@ task automatic test_regress();
   regress_be_stream(count);
   regress_running = 0;
   regress_be_pause = 0;
-  while (regress_disturbed || regress_hp_busy) @(posedge clk);
+  while (regress_disturbed || regress_switching || regress_hp_busy) @(posedge clk);
   wait_done(40000);
   reg_write(REG_PWR_CTRL, 32'h0);
 
@@ -392,18 +549,21 @@ task automatic test_regress();
            regress_switches, regress_aborts, regress_sr_requests);
   $display("regress: %0d register writes, %0d idle gaps, %0d bytes checked", regress_reg_count, regress_pauses,
            ref_model.bytes_checked);
-  $display("regress: %0d high-priority probes left out for a switch or a self-refresh", hp_excluded);
+  $display("regress: %0d high-priority probes left out for a switch, %0d for a self-refresh", hp_excluded_switch,
+           hp_excluded_sr);
   if (ref_model.bytes_checked == 0) tb_error("no read byte was checked");
 
-  // high-priority bound per set point, a check only in per-bank refresh mode
+  // high-priority bound per set point, checked with +HP_BOUND
   for (int sp = 0; sp < NUM_SP; sp++) begin
+    string name;
     if (hp_probes[sp] == 0) continue;
     $display("set point %0d: %0d probes, worst %0d cycles", sp, hp_probes[sp], hp_worst[sp]);
-    if (regress_per_bank) begin
-      figure($sformatf("regress_hp_latency_sp%0d", sp), hp_worst[sp], hp_alone[sp] + regress_slack(sp));
+    name = $sformatf("regress_hp_latency_sp%0d%s", sp, regress_per_bank ? "" : "_all_bank");
+    if (regress_per_bank || regress_hp_bound) begin
+      figure(name, hp_worst[sp], hp_alone[sp] + regress_slack(sp));
     end else begin
-      $display("FIGURE regress_hp_latency_sp%0d_all_bank %0d %0d %s", sp, hp_worst[sp],
-               hp_alone[sp] + regress_slack(sp), hp_worst[sp] <= hp_alone[sp] + regress_slack(sp) ? "PASS" : "FAIL");
+      $display("FIGURE %s %0d %0d %s", name, hp_worst[sp], hp_alone[sp] + regress_slack(sp),
+               hp_worst[sp] <= hp_alone[sp] + regress_slack(sp) ? "PASS" : "FAIL");
     end
   end
   foreach (hp_miss_log[i]) $display("high-priority bound missed: %s", hp_miss_log[i]);
@@ -560,6 +720,10 @@ task automatic run_test_regress(input string name, output bit found);
   found = 1'b1;
   case (name)
     "regress": test_regress();
+    "regress_hp_all_bank": begin
+      regress_all_bank_only = 1;
+      test_regress();
+    end
     "regress_write_stream": test_regress_write_stream();
     "bandwidth_stream": test_bandwidth_stream();
     default: found = 1'b0;
