@@ -145,9 +145,9 @@ the debt raises it as specified.
 
 Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, two rows run
 ``regress_write_stream`` in per-bank refresh mode, and one row runs ``regress_hp_all_bank`` (see
-`High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that
-passed and the seeds that failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or
-nine seeds. Its logs are in ``build/regress``. MR4 rate changes, PHY and controller updates and resets are
+`High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and
+prints one line with the number of seeds that passed and the seeds that failed. Seed *n* runs combination *n*
+mod 24, so every combination gets eight or nine seeds. Its logs are in ``build/regress``. MR4 rate changes, PHY and controller updates and resets are
 left to their directed tests.
 
 High-priority bound
@@ -177,7 +177,7 @@ The figure decides the test in per-bank refresh mode, for which the specificatio
 all-bank mode when the checker is turned on with ``+HP_BOUND``. The ``regress`` rows in all-bank mode print it
 without deciding. The test ``regress_hp_all_bank`` runs the same stimulus in all-bank refresh mode with the
 figure deciding against the same limit, because the requirement asks for the bound under any best-effort
-load.
+load. Its row runs the combination and seed of ``make regress`` seed 27 (set point 0, byte mode, one rank).
 
 For every probe past its bound the test prints a line with its channel, rank and bank, a cause and the
 commands of its channel from tRFCab before its AR handshake to its last R beat. ACT, PRE and CAS commands are
