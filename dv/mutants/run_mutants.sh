@@ -78,14 +78,29 @@ echo "mutants: $killed killed, $bad not killed, $waived waived"
 over=$(awk '{ n = substr($1, 2) + 0; draw[int((n - 1) / 30)]++ } END { for (d in draw) if (draw[d] > 2) print d + 1 }' dv/mutants/waived.txt)
 [ -z "$over" ] || { echo "more than two waivers in draw $over"; exit 1; }
 unwaived=$(grep -v '^KILLED' "$out/results.txt" | awk '{ print $2 }' | grep -vxF -f <(awk '{ print $1 }' dv/mutants/waived.txt 2>/dev/null))
-# a survivor listed as a known issue (mutant:ID) is reported and does not fail the run; any other outcome does
+
+# the rows named in proved.txt are proved again in every run
+claimed=$(awk '{ print $1 }' dv/mutants/proved.txt 2>/dev/null | grep -xF -f <(tail -n +2 "$table" | cut -f 1))
+: > "$out/proofs.txt"
+if [ -n "$claimed" ]; then
+  BUILD="$build" JOBS="$jobs" bash dv/mutants/equiv/prove.sh $claimed > "$out/proofs.txt" 2>&1
+  cat "$out/proofs.txt"
+fi
+
+# a survivor whose proof passed and a survivor listed as a known issue (mutant:ID) are reported and do
+# not fail the run; any other outcome does
 unresolved=""
+proved=0
 for id in $unwaived; do
   verdict=$(awk -v id="$id" '$2 == id { print $1 }' "$out/results.txt")
-  if [ "$verdict" = SURVIVED ] && grep -q "^mutant:$id " dv/tests/known_issues.txt 2>/dev/null; then
+  if [ "$verdict" = SURVIVED ] && grep -q "^PROVED  $id " "$out/proofs.txt"; then
+    echo "proved equivalent: $id (dv/mutants/equiv/$id.cfg)"
+    proved=$((proved + 1))
+  elif [ "$verdict" = SURVIVED ] && grep -q "^mutant:$id " dv/tests/known_issues.txt 2>/dev/null; then
     echo "known issue: $id survives (dv/tests/known_issues.txt)"
   else
     unresolved="$unresolved $id"
   fi
 done
-[ -z "$unresolved" ] || { echo "not killed and not waived:$unresolved"; exit 1; }
+echo "mutants proved equivalent: $proved"
+[ -z "$unresolved" ] || { echo "not killed, proved or waived:$unresolved"; exit 1; }
