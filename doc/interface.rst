@@ -698,7 +698,8 @@ clock cannot be carried over. Each expiry adds one unit of debt. A REFpb pays on
 REFab pays up to eight units but never takes the debt below zero. Refresh is postponed while the rank is busy
 until the debt reaches ``POSTPONE_MAX``, when it becomes forced, and is pulled in when the whole rank is idle
 down to a debt of -``PULLIN_MAX``. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
-the debt above ``POSTPONE_MAX``.
+the debt above ``POSTPONE_MAX``. In all-bank mode a refresh whose debt equals ``POSTPONE_MAX`` is not forced
+while a high-priority request is queued for the rank, until the middle of the refresh interval.
 
 In per-bank mode each bank is refreshed once per round of eight. An owed REFpb that is not yet forced goes to
 a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,
