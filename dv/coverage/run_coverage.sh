@@ -8,10 +8,13 @@ rm -f "$build"/dat/*.dat "$build"/failed/*.dat "$build"/logs/*.log "$build/known
 
 command -v verilator > /dev/null || { echo "coverage: verilator not found"; exit 1; }
 command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+command -v perl > /dev/null || { echo "coverage: perl not found"; exit 1; }
+command -v c++ > /dev/null || { echo "coverage: no c++ compiler found"; exit 1; }
 
-# the c++ is built at -O0 because the test program compiles for minutes at any higher level
-vflags=(--binary --timing --assert --coverage-line --coverage-user -O1 -Wno-fatal -Wno-lint -Wno-style
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+vflags=(--cc --exe --main --timing --assert --coverage-line --coverage-user -O1 -Wno-fatal -Wno-lint -Wno-style)
+
+# a generated file above this size holds a test program, whose tasks the verilator inlines into one coroutine
+big_cpp=$((10 * 1024 * 1024))
 
 # rows as in make test: name seed filelist top [plusargs]
 rows="$build/rows.txt"
@@ -44,14 +47,43 @@ awk '{print $3, $4}' "$rows" | sort -u | while read -r flist top; do
   fi
 done
 
+# The model is compiled at -O2 and the run-once code at -O0. A test program coroutine takes minutes to compile
+# at -O0 and far longer at any higher level, so it stays at -O0 and is started first. It then uses the
+# precompiled header of the -O0 code, because gcc refuses a header compiled at another level.
+compile_one() {
+  local dir=$1 prefix=$2 cpus=$3
+  local first=()
+  {
+    echo "OPT_FAST := -O2"
+    echo "OPT_SLOW := -O0"
+    echo "OPT_GLOBAL := -O2"
+    for cpp in "$dir/$prefix"*.cpp; do
+      case $cpp in *__Slow.cpp) continue ;; esac
+      [ "$(stat -c %s "$cpp")" -gt "$big_cpp" ] || continue
+      local obj
+      obj=$(basename "$cpp" .cpp).o
+      first+=("$obj")
+      echo "$obj: private OPT_FAST := -O0"
+      echo "$obj: private VK_PCH_I_FAST := -include ${prefix}__pch.h.slow"
+      echo "$obj: ${prefix}__pch.h.slow.gch"
+    done
+  } > "$dir/opt.mk"
+
+  # make starts the first goals first only when their prerequisites are already built
+  make -C "$dir" -f "$prefix.mk" -f opt.mk -j 2 "${prefix}__pch.h.fast.gch" "${prefix}__pch.h.slow.gch" \
+    && make -C "$dir" -f "$prefix.mk" -f opt.mk -j "$cpus" "${first[@]}" default
+}
+
 # one build per bench, every row of that bench reuses it
 build_one() {
   local flist=$1 top=$2 cpus=$3
   local dir="$build/obj_$top"
-  if verilator "${vflags[@]}" --build-jobs "$cpus" -f "$flist" --top-module "$top" -Mdir "$dir" \
-      > "$build/logs/build_$top.log" 2>&1; then
+  local log="$build/logs/build_$top.log"
+  local start=$SECONDS
+  if verilator "${vflags[@]}" -f "$flist" --top-module "$top" -Mdir "$dir" > "$log" 2>&1 \
+      && compile_one "$dir" "V$top" "$cpus" >> "$log" 2>&1; then
     touch "$dir/built"
-    echo "built $top"
+    echo "built $top in $((SECONDS - start)) s"
   else
     mkdir -p "$dir"
     touch "$dir/failed"
@@ -89,7 +121,7 @@ run_one() {
     return
   fi
   local start=$SECONDS
-  timeout 2400 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  timeout 1200 "$dir/V$top" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$build/dat/$tag.dat" "$@" > "$build/logs/$tag.log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$build/logs/$tag.log"; then
