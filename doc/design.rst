@@ -299,27 +299,26 @@ distribution tree lies on those paths.
 
 The synthesis constraints keep 150 ps of the cycle for placement and routing on top of the clock's own 50 ps
 uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` meets it with
-16 ps to spare, with 439,696 cells, 84,222 of them registers, and 61,748 um2. That build trades spare time for
+37 ps to spare, with 442,180 cells, 84,226 of them registers, and 61,903 um2. That build trades spare time for
 area, so the small spare figure is expected.
 
 The table lists the ten latest paths of that estimate (wires, clock tree and port buffers estimated before
-placement), with their slack beyond the 150 ps reserve. ``make synth`` names only the latest path in its log,
-so the table comes from the estimate report (four paths of each kind: input to register, register to
-register, register to output and input to output) of a build with the same settings, sources and
-constraints, run by a script outside the project.
+placement), with their slack beyond the 150 ps reserve, as ``make synth`` writes them to
+``$(BUILD)/synth/paths.txt``. The estimate lists at most four paths of each kind (input to register, register
+to register, register to output and input to output). Four register-to-register and four input-to-output
+paths are among the ten, so a fifth path of either kind with less slack than the tenth would not appear.
 
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
-2   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
-3   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[2]``, through the    23
-                                                   command queue's W arbitration
-4   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   29
-5   ``s_axi_wvalid[0]``                            front end, ``s_axi_wready[1]``                 30
-6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   33
-7   ``rst_n``                                      front end, ``s_axi_wready[0]``                 47
-8   ``rst_n``                                      registers, ``prdata[5]``                       48
-9   ``s_axi_arlen`` of port 2                      front end, reorder slot counter                56
-10  ``s_axi_arlen`` of port 2                      front end, splitter lane                       62
+1   ``rst_n``                                      front end, ``s_axi_wready[0]``                 37
+2   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   39
+3   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[1]``                 40
+4   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   40
+5   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                40
+6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   41
+7   ``rst_n``                                      front end, ``s_axi_rvalid[0]``                 46
+8   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   53
+9   ``rst_n``                                      data path, write buffer data register (ch0)    82
+10  ``s_axi_araddr`` of port 0                     front end, reorder slot use                    86
 === ============================================== ============================================== ==========
