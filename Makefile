@@ -10,9 +10,9 @@ LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
 
 all: ci
 
-# the simulation checks and the netlist checks run side by side, each in its own order
+# the simulation checks, the netlist checks and coverage run side by side, each in its own order
 ci: tools lint elab
-	$(MAKE) -j2 ci-sim ci-netlist
+	$(MAKE) -j3 ci-sim ci-netlist coverage
 
 ci-sim:
 	$(MAKE) test mutants formal
