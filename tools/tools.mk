@@ -6,6 +6,10 @@ ELAB_CMD ?= gatesyn lint --rules chip --no-latches
 
 TOOLS_NEEDED := poppy gatesyn
 
+# the flow's platform files, also where the environment does not name them
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
 # synthesis at the slow corner, rvt cells
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(foreach kind,SIMPLE INVBUF AO OA SEQ,--lib $(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib*))
