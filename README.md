@@ -49,10 +49,9 @@ The test command, which CI runs:
 make ci
 ```
 
-`make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`) and the netlist
-checks (`make synth eqcheck`) side by side; a run of `.ci/run` from a clean clone took 12 minutes on an
-eight-core machine. `make coverage` is not yet in CI, because its last run failed (see
-the verification status).
+`make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
+checks (`make synth eqcheck`) and `make coverage` side by side; a run of `.ci/run` from a clean clone took
+19 minutes on an eight-core machine.
 
 | Target | What it runs |
 |---|---|
@@ -61,7 +60,7 @@ the verification status).
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
 | `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`, outside CI) |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
 | `make synth` | synthesis of the full design at the slow corner |
 | `make eqcheck` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
 | `make regress` | 200 seeds of the random regression over every mode combination (outside CI) |
@@ -73,8 +72,8 @@ The tools, their versions and the step each runs are listed in `tools/README.rst
 
 ## Measured results
 
-Measured on the test plan's timing profile (`doc/testplan.rst`). The high-priority bound is stated for
-per-bank refresh, the mode in which it is measured.
+Measured on the test plan's timing profile (`doc/testplan.rst`). The high-priority bound is met in
+per-bank refresh mode and missed in all-bank mode.
 
 | Target | Limit | Measured | Result | Make target (test) |
 | --- | --- | --- | --- | --- |
@@ -82,8 +81,8 @@ per-bank refresh, the mode in which it is measured.
 | PHY read data to R | 3 cycles | 3 | met | `make test` (`latency`) |
 | High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 77 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
 | High-priority 2 KB read under load | 280 | 231 | met | `make test` (`hp_long_read`) |
-| High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 105, 75, 53 (worst of 200 seeds, run before the last scheduler change) | met | `make regress` |
-| High-priority read, random regression, all-bank refresh, set point 0 | 154 | 522 | missed | `make test` (`regress` rows with all-bank refresh) |
+| High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 107, 58, 45 (worst of the 96 per-bank seeds of 200, switches mixed in) | met | `make regress` |
+| High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 344, 165, 133 (worst of the 104 all-bank seeds of 200; 37 seeds past a limit), and 522 at set point 0 in `regress` seed 119 | missed | `make regress`, `make test` (`regress`, `regress_hp_all_bank`) |
 | Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 270, 224, 325, 669, 328, 470 | 204, 158, 260, 604, 263, 404 | met | `make test` (`blackout_pairs`) |
 | Switch blackout with every queue full | 258 | 194 | met | `make test` (`blackout_full_queues`) |
 | Switch blackout when the script pays refresh debt | 554 | 490 | met | `make test` (`blackout_debt`) |
@@ -91,20 +90,23 @@ per-bank refresh, the mode in which it is measured.
 | Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 420, 551 | 694, 329, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 166 ps to spare | met | `make synth` |
-| Size |  | 439,696 cells, 84,222 registers, 61,748 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 39 ps (TNS 0), hold worst slack 5 ps, 230,304 cells, 29,758 um2, 62.9 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 37 ps to spare beyond the 150 ps | met | `make synth` |
+| Size |  | 442,180 cells, 84,226 registers, 61,903 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 59 ps (TNS 0), hold worst slack 0.2 ps, 221,303 cells, 28,951 um2, 61.2 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
-cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode the random
-regression measured high-priority reads of up to 522 cycles at set point 0, past the per-bank bound, because
-a REFab blocks every bank of the rank (see the known issues).
+cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
+high-priority read past the bound met a REFab of its own rank. A read that arrives as a REFab issues waits
+tRFCab plus its unloaded latency, which is above the limit at set points 0 and 1. The 522 cycles of `regress`
+seed 119 are three REFabs after the test lowered `POSTPONE_MAX` from 8 to 1 while the rank owed three
+refreshes (see the known issues).
 
 The full design is past the 40,000 cells up to which the block is laid out whole, so `make pnr` lays out
 reduced sizes. It copies the RTL and sets these package constants in the copy: AR_DEPTH 8, AR_HP_RSV 2,
 AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4, SLOTS 4 and SLOTS_HP 2. Every port, width, channel, rank
 and bank, and the four 256 x 32 microcode RAM macros, stay as built. The copy is synthesized, placed and
-routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), timed at the slow
+routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), which takes its clock
+and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, timed at the slow
 and fast corners, and its routed netlist is proved equal to the copy's RTL.
 
 ## Verification status
@@ -113,45 +115,51 @@ and fast corners, and its routed netlist is proved equal to the copy's RTL.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | all 208 listed rows pass | `make test` |
-| Random regression | 200 of 200 seeds pass (run before the last scheduler, refresh and testbench changes), 72 of 72 on the final RTL | `make regress` |
-| Mutants | 53 rows in two draws: 44 killed, 3 waived with reasons (`dv/mutants/waived.txt`), 6 survivors of the second draw that are equivalent by reasoning, beyond its two waivers, listed as known issues | `make mutants` |
+| Unit and top-level tests | 209 of the 210 listed rows pass; `regress_hp_all_bank` fails as a known issue (all-bank high-priority bound) | `make test` |
+| Random regression | 200 of 200 seeds pass on the final RTL, with the high-priority bound deciding in per-bank mode and printed in all-bank mode | `make regress` |
+| Mutants | 53 rows in two draws: 44 killed, 6 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`) | `make mutants` |
 | Formal proofs | 12 of 12 pass, with the depths and sizes in `formal/README.rst` | `make formal` |
-| Line and branch coverage | 99.7 % of lines (2878 of 2887) and 99.0 % of branches (1042 of 1053) of the RTL, with 4 exclusions that have reasons | `make coverage` (outside CI) |
-| Test-plan cover points | 15 of 17 items with every bin hit | `make coverage` (outside CI) |
+| Line and branch coverage | 99.7 % of lines (2884 of 2892) and 99.2 % of branches (1046 of 1054) of the RTL, with 4 exclusions that have reasons | `make coverage` |
+| Test-plan cover points | 17 of 17 items with every bin hit | `make coverage` |
 | Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
 | Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset | `make gls` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
-The last `make coverage` run took 34 minutes on this eight-core machine and failed. Three rows failed under
-Verilator although they pass in the simulator of `make test`: `cover_seq` (no PHY-update acknowledge after the
-test drives the request again), the `seq_reset` unit row (the unit bench's PHY finished a withdrawn request
-before the initialization script), and `bandwidth_stream` seed 2 (the run limit of 900 s of the unoptimized
-build, since raised to 2,400 s). The two items that are missed, illegal instructions and events, and polls and
-PHY-update acknowledges, are reached only by `cover_seq`. One exclusion had drifted from the lines it names
-and has been moved since. The run has not been repeated.
+The coverage run rebuilds every testbench with Verilator and reruns every row of both lists. Every row
+passed under Verilator except `regress_hp_all_bank` seed 27, a known issue whose data counts for the cover
+points alone.
 
 ## Known issues
 
-Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. No test or proof fails
-today. The list holds the six mutant rows of the second draw that survive, are equivalent by reasoning and
-lie beyond the draw's two waivers (`dv/mutants/README.rst`).
+Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. It holds one row,
+`regress_hp_all_bank`, which decides on the high-priority bound in all-bank refresh mode and fails.
 
 Missed targets and weaknesses found by reasoning, probes or review, and not yet mended:
 
-- The high-priority bound is stated and met for per-bank refresh. In all-bank mode a REFab, a PREab before it
-  and an MR4 read can stand between a high-priority read and its data, and the random regression measured up
-  to 522 cycles at set point 0 against the per-bank limit of 154 (39 of 200 seeds exceed it). The requirement
-  asks for the bound under any best-effort load, so all-bank mode misses it.
-- The simulation checker of the high-priority bound cannot see a pending frequency switch, which the
-  specification puts outside the bound. With the checker on, the regression keeps high-priority reads away
-  from switches.
+- The high-priority bound is stated and met for per-bank refresh. In all-bank mode a read can also wait for
+  one REFab of its rank and the PREab before it, and tRFCab (150 cycles at set point 0) is longer than the
+  tRFCpb that the bound allows, so the requirement's bound under any best-effort load is missed in that mode:
+  up to 344, 165 and 133 cycles at set points 0, 1 and 2 over `make regress`, and `regress_hp_all_bank` fails.
+  An all-bank refresh at the postpone limit now waits for high-priority requests in the first half of its
+  interval, which cut the reads past the limit that met a REFab issued after their arrival from 18 to 8 over
+  the 29 seeds that had missed before. A `POSTPONE_MAX` lowered below
+  a rank's debt makes the rank pay the excess at once, which gave 522 cycles in `regress` seed 119.
+- The simulation checker of the high-priority bound leaves out every probe that overlaps a switch, from the
+  request to the first traffic command after the switch's PHY handshake or its response, whichever is later.
+  A switch that aborts before its handshake is taken to end at the first traffic command after its response,
+  a few cycles after RELEASE, because RELEASE is not seen at the ports.
+- Inverting the read-after-write hit of the read candidates (`rd_wr_hit_q`), not only its reset value, was
+  also proved to leave the scheduler's outputs unchanged at the small sizes of the mutant proofs
+  (`dv/mutants/README.rst`). Whether the signal has any effect at full size was not analysed.
+- The proof of mutant m40 assumes its neighbours' guarantees (a beat enters only an allocated write entry,
+  allocation takes only a free one, and only live entries are issued), which the command queue's checker
+  asserts in simulation but no proof covers.
 - The proofs of the high-priority bound run at depth 20 with two read entries and timing values of at most 3
   (4 for the margin pair). Derating and the age escape are outside them and are checked in simulation only.
-- The path table in `doc/design.rst` comes from the estimate report of a build with the settings of
-  `make synth`, written by a script outside the project, because `make synth` prints only the latest path.
+- At the reduced sizes of `make pnr`, the synthesis estimate misses the clock (by 66 ps in the last run, on a
+  path from `s_axi_arsize` into the front end's AR table), although the routed layout meets setup.
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
-- The layout SDC repeats the budgets of `syn/fly_top.sdc` with the ports on a virtual clock, so the two must be
-  kept in step by hand. The 50 ps uncertainty also applies to hold, which makes the router add many buffers.
+- The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a trial with
+  20 ps gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
