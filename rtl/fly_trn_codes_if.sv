@@ -1,0 +1,20 @@
+interface fly_trn_codes_if;
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+
+  // active registers, and the codes that drive the phy with a sweep's trial code in place
+  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0] active;
+  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0] drive;
+  logic [SP_W-1:0]                         active_sp;
+
+  modport store(
+    output active,
+    output drive,
+    output active_sp
+  );
+  modport sink(
+    input active,
+    input drive,
+    input active_sp
+  );
+endinterface

@@ -1,0 +1,32 @@
+interface fly_trn_exp_if;
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+
+  // one transfer whose data or sample the comparator checks, pushed as its command issues
+  logic              valid;
+  exp_e              kind;
+  logic [CA_W-1:0]   pattern;
+  logic [RANK_W-1:0] rank;
+  logic [MA_W-1:0]   ma;
+  logic              first;
+  logic              last;
+
+  modport engine(
+    output valid,
+    output kind,
+    output pattern,
+    output rank,
+    output ma,
+    output first,
+    output last
+  );
+  modport cmp(
+    input valid,
+    input kind,
+    input pattern,
+    input rank,
+    input ma,
+    input first,
+    input last
+  );
+endinterface

@@ -1,0 +1,26 @@
+interface fly_trn_mon_if;
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+
+  // controller commands as they pass, and read bursts in flight on the phy side
+  logic [NUM_CH-1:0]                mc_cmd_valid;
+  cmd_e [NUM_CH-1:0]                mc_cmd;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0] mc_cs;
+  logic [NUM_CH-1:0]                rd_cmd;
+  logic [NUM_CH-1:0]                rd_inflight;
+
+  modport mux(
+    output mc_cmd_valid,
+    output mc_cmd,
+    output mc_cs,
+    output rd_cmd,
+    output rd_inflight
+  );
+  modport sink(
+    input mc_cmd_valid,
+    input mc_cmd,
+    input mc_cs,
+    input rd_cmd,
+    input rd_inflight
+  );
+endinterface
