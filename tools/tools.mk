@@ -12,10 +12,14 @@ export FLOW_HOME
 
 # synthesis at the slow corner, rvt cells
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_LIBS := $(foreach kind,SIMPLE INVBUF AO OA SEQ,--lib $(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib*))
-SYNTH_LIBS += --lib $(ASAP7_LIB)/fakeram7_256x32.lib
+CELL_LIBS := $(foreach kind,SIMPLE INVBUF AO OA SEQ,--lib $(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(kind)_RVT_SS_nldm_2*.lib*))
+SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_256x32.lib
 SYNTH_FLAGS := -D FLY_MACROS --threads 4 --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
 SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth/stages --reports $(BUILD)/synth
+
+# the training unit, with its code-store macro
+TRN_SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_128x64.lib
+TRN_SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth_trn/stages --reports $(BUILD)/synth_trn
 
 # layout at reduced sizes, equivalence of the synthesized netlist, gate-level tests
 PNR_CMD ?= BUILD="$(BUILD)" SYNTH="gatesyn $(SYNTH_FLAGS) $(SYNTH_LIBS)" LIBS="$(SYNTH_LIBS)" bash tools/pnr.sh
