@@ -5,6 +5,8 @@ include tools/tools.mk
 
 RTL_F := rtl/fly_top.f
 LINT_F := -f $(RTL_F) -f rtl/fly_chk.f
+TRN_F := rtl/fly_trn_top.f
+TRN_LINT_F := -f $(TRN_F) -f rtl/fly_trn_chk.f
 
 .PHONY: all ci ci-sim ci-netlist tools lint test elab formal coverage model mutants synth clean
 
@@ -29,6 +31,9 @@ lint:
 	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt -f $(RTL_F)
 	verilator --lint-only -Wall --top-module fly_top rtl/lint.vlt $(LINT_F)
 	slang --top fly_top $(LINT_F)
+	verilator --lint-only -Wall --top-module fly_trn_top rtl/lint.vlt -f $(TRN_F)
+	verilator --lint-only -Wall --top-module fly_trn_top rtl/lint.vlt $(TRN_LINT_F)
+	slang --top fly_trn_top $(TRN_LINT_F)
 
 test:
 	@mkdir -p $(BUILD)/test
@@ -38,12 +43,22 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CMD) --top fly_top -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	@cat $(BUILD)/elab/elab.log
+	$(ELAB_CMD) --top fly_trn_top -f $(TRN_F) > $(BUILD)/elab/elab_trn.log 2>&1 || { cat $(BUILD)/elab/elab_trn.log; exit 1; }
+	@cat $(BUILD)/elab/elab_trn.log
 
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) $(SYNTH_LIBS) --top fly_top --sdc syn/fly_top.sdc --stat $(BUILD)/synth/cells.txt \
 	  -o $(BUILD)/synth/fly_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth/synth.log
+
+# the training unit, synthesized on its own at the same clock and budgets
+.PHONY: synth-trn
+synth-trn:
+	@mkdir -p $(BUILD)/synth_trn
+	$(TRN_SYNTH_CMD) $(TRN_SYNTH_LIBS) --top fly_trn_top --sdc syn/fly_trn_top.sdc --stat $(BUILD)/synth_trn/cells.txt \
+	  -o $(BUILD)/synth_trn/fly_trn_top.v -f $(TRN_F) > $(BUILD)/synth_trn/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth_trn/synth.log; exit 1; }
+	@tail -n 40 $(BUILD)/synth_trn/synth.log
 
 .PHONY: pnr eqcheck gls
 

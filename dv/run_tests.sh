@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# runs dv/tests/list.txt (top level) and dv/unit/list.txt (unit benches) in parallel
+# runs dv/tests/list.txt (top level), dv/unit/list.txt (unit benches) and dv/trn_tb/list.txt (training unit) in parallel
 set -u
 build=${BUILD:-build}
 jobs=${JOBS:-4}
@@ -15,12 +15,13 @@ if [ -f dv/tests/list.txt ]; then
     echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
   done
 fi
-# unit rows: name filelist top seed [plusargs]
-if [ -f dv/unit/list.txt ]; then
-  grep -v '^\s*#' dv/unit/list.txt | grep -v '^\s*$' | while read -r name flist top seed args; do
+# unit rows and training-unit rows: name filelist top seed [plusargs]
+for list in dv/unit/list.txt dv/trn_tb/list.txt; do
+  [ -f "$list" ] || continue
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name flist top seed args; do
     echo "$name $seed $flist $top ${args:-}" >> "$rows"
   done
-fi
+done
 # xargs joins a line that ends in a blank to the next one
 sed -i 's/[[:space:]]*$//' "$rows"
 if [ ! -s "$rows" ]; then
