@@ -12,7 +12,9 @@ Clock and reset
 
 All ports are synchronous to the rising edge of ``clk``. At set point 0 ``clk`` runs at 533 MHz; at lower set
 points the SoC slows it by the same ratio as the DRAM clock, and it changes ``clk`` only between the fall and
-the rise of ``phy_init_complete`` during a frequency-change handshake.
+the rise of ``phy_init_complete`` during a frequency-change handshake. During initialization, before refresh is
+enabled, the clock may also change inside a PHY-update window, because the PHY's training unit moves the PLL
+there during command-bus training.
 
 ``rst_n`` is a synchronous, active-low reset of the whole block. While it is low:
 
