@@ -47,14 +47,16 @@ From the first rising edge of ``clk`` at which ``trn_rst_n`` is low, and for as 
 first one on. No APB transfer is accepted in reset, and a transfer whose access phase falls in the first cycle
 after the reset completes normally.
 
-After the reset the frequency-change agent recovers. It waits until ``pll_ack`` is low, requests the PLL to
-set point ``mc_init_freq`` if ``mc_init_start`` is high, and otherwise to ``ACTIVE_SP``. If ``mc_init_start``
-was high, it then loads that set point into the active registers (with no write-back) and raises
-``mc_init_complete``, and the handshake ends as a normal one does when ``mc_init_start`` falls. Otherwise it
-raises ``mc_init_complete`` once the PLL has acknowledged. ``STATUS.FC_BUSY`` is high during the recovery,
-which raises no event. The PLL is away from the active set point only after a reset during command-bus
-training, which runs during initialization, so the clock changes in the recovery only then. Such a reset also
-leaves the DRAM in CBT mode, and software must initialize the DRAM again and run CBT again.
+After the reset the frequency-change agent recovers. It waits until ``pll_ack`` is low. If a load of the
+active registers was cut off by the reset, it loads ``ACTIVE_SP`` again. The store marks a load in progress in
+a flag that the reset does not clear, and the old set point's RAM words were written back before that load
+began, so no code is lost. Then, if ``mc_init_start`` is high, the agent takes it as a new request and runs the
+whole change of `Frequency change`_ (write-back, PLL, load). Otherwise it raises ``mc_init_complete`` without
+a PLL request. ``STATUS.FC_BUSY`` is high during the recovery, which raises no event. A reset during
+command-bus training of another set point leaves the PLL at that set point until the next frequency change,
+and the DRAM in CBT mode, so software must initialize the DRAM again (its initialization script brings the PHY
+to set point 0 with a frequency change) and run CBT again. At power-up the controller is in reset as well, so
+``mc_init_start`` is low and the recovery depends on nothing that the default fill has not yet written.
 
 Reset of the controller
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,7 +457,8 @@ CBT (command-bus training) may train a set point other than the active one.
    ``CBT_PAT0`` at each point. A transfer passes when all six echoed bits equal the pattern. Eye mode, one
    group per channel.
 #. With a Vref sweep, a CBT_VREF with the chosen Vref.
-#. The CS sweep over the same codes with no Vref, the CA code at its new centre.
+#. The CS sweep over the same codes with no Vref. The CA code of rank *r* is held at its new centre on each
+   channel, or at the channel's active CA code where the CA sweep found no eye.
 #. If *s* is not *a*, the PLL moves back to *a*.
 #. CBT_EXIT, then MRW MR13 = ``MR13`` with OP[0] = 0 and OP[6] as in ``MR13``.
 
@@ -636,8 +639,8 @@ The tables give the outcome of each handshake for each state in which a reset or
 ============================================== ========================================================================
 State when ``trn_rst_n`` falls                 Outcome
 ============================================== ========================================================================
-idle                                           ``mc_init_complete`` low during the reset and the recovery, which
-                                               requests the PLL at the set point it runs at
+idle                                           ``mc_init_complete`` low during the reset. It rises once ``pll_ack``
+                                               is low, with no PLL request.
 window requested, acknowledge low              the request falls. The controller's script completes the handshake
                                                without an acknowledge.
 window acknowledged, owner not yet switched    the request falls, the controller drops the acknowledge
@@ -649,17 +652,14 @@ window in progress (unit owns the bus)         the owner returns to the controll
                                                inside the gap of the unit's last command, so the controller's
                                                PHY-update script must wait at least the largest gap of the active
                                                set point after its handshake ends.
-CBT with the PLL at another set point          as above. The recovery moves the PLL back to ``ACTIVE_SP`` and the
-                                               DRAM stays in CBT mode until it is initialized again.
-frequency change before the write-back ended   the recovery loads the target if ``mc_init_start`` is still high. The
-                                               old set point's RAM words keep the values of their last write-back,
-                                               so the tracking since then is lost. A set point that was never
-                                               written back holds the fill values in the RAM.
-frequency change after the write-back          the recovery loads the target if ``mc_init_start`` is still high, and
-                                               the codes are complete
-frequency change, ``mc_init_start`` withdrawn  the recovery loads nothing. A reset during the load leaves the active
-during the reset                               registers with words of both set points, and the active set point
-                                               must then be trained again.
+CBT with the PLL at another set point          as above. The PLL stays at that set point and the DRAM in CBT mode
+                                               until the DRAM is initialized again.
+frequency change, write-back or PLL move       the active registers are whole. With ``mc_init_start`` still high
+                                               the recovery runs the whole change again, write-back included.
+frequency change, load running                 the recovery first loads ``ACTIVE_SP`` (the old set point) again,
+                                               then runs the whole change if ``mc_init_start`` is still high
+frequency change, ``mc_init_start`` withdrawn  as the two rows above, without the change. The PLL may stay at the
+during the reset                               target until the next frequency change.
 default fill running                           the fill stops part way and must be started again
 code window access running                     the access may or may not have been made. ``WIN_BUSY`` is clear.
 ============================================== ========================================================================

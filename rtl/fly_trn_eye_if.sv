@@ -27,6 +27,8 @@ interface fly_trn_eye_if;
   logic                                     busy;
   logic                                     done;
   logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] vref_best;
+  logic [NUM_CH-1:0][CODE_W-1:0]            result;
+  logic [NUM_CH-1:0]                        result_ok;
 
   modport ctl(
     output start,
@@ -48,7 +50,9 @@ interface fly_trn_eye_if;
     output pt_last,
     input  busy,
     input  done,
-    input  vref_best
+    input  vref_best,
+    input  result,
+    input  result_ok
   );
   modport eye(
     input  start,
@@ -70,6 +74,8 @@ interface fly_trn_eye_if;
     input  pt_last,
     output busy,
     output done,
-    output vref_best
+    output vref_best,
+    output result,
+    output result_ok
   );
 endinterface

@@ -7,17 +7,20 @@ interface fly_trn_ld_if;
   logic            writeback;
   logic [SP_W-1:0] sp;
   logic            done;
+  logic            partial;
 
   modport ctl(
     output req,
     output writeback,
     output sp,
-    input  done
+    input  done,
+    input  partial
   );
   modport store(
     input  req,
     input  writeback,
     input  sp,
-    output done
+    output done,
+    output partial
   );
 endinterface

@@ -9,6 +9,8 @@ interface fly_trn_trial_if;
   logic [CODE_W-1:0] code;
   logic              vref_valid;
   logic [CODE_W-1:0] vref;
+  logic                          ca_hold;
+  logic [NUM_CH-1:0][CODE_W-1:0] ca_code;
 
   modport ctl(
     output valid,
@@ -16,7 +18,9 @@ interface fly_trn_trial_if;
     output field,
     output code,
     output vref_valid,
-    output vref
+    output vref,
+    output ca_hold,
+    output ca_code
   );
   modport store(
     input valid,
@@ -24,6 +28,8 @@ interface fly_trn_trial_if;
     input field,
     input code,
     input vref_valid,
-    input vref
+    input vref,
+    input ca_hold,
+    input ca_code
   );
 endinterface
