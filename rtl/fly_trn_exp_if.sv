@@ -11,6 +11,9 @@ interface fly_trn_exp_if;
   logic              first;
   logic              last;
 
+  // no room for a push in the next cycle
+  logic              full;
+
   modport engine(
     output valid,
     output kind,
@@ -18,7 +21,8 @@ interface fly_trn_exp_if;
     output rank,
     output ma,
     output first,
-    output last
+    output last,
+    input  full
   );
   modport cmp(
     input valid,
@@ -27,6 +31,7 @@ interface fly_trn_exp_if;
     input rank,
     input ma,
     input first,
-    input last
+    input last,
+    output full
   );
 endinterface
