@@ -1,0 +1,255 @@
+module fv_trn_track
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+#(
+    // 0: a store model that applies each accepted write at the edge that takes it, 1: the code store
+    parameter bit REAL_STORE = 1'b0
+) (
+  input logic clk,
+  input logic rst_in,
+  input logic mc_rst_n,
+
+  // phy votes
+  input logic [NUM_CH-1:0][ LANES-1:0] phy_pd_valid,
+  input logic [NUM_CH-1:0][ LANES-1:0] phy_pd_late,
+  input logic [NUM_CH-1:0][ LANES-1:0] phy_gate_valid,
+  input logic [NUM_CH-1:0][ LANES-1:0] phy_gate_late,
+  input logic [NUM_CH-1:0][RANK_W-1:0] phy_vote_rank,
+
+  // registers, free each cycle
+  input trn_cfg_t cfg_in,
+  input logic     osc_now,
+
+  // sequencer, free each cycle
+  input logic                             osc_go,
+  input logic                             osc_base,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0] osc_ranks,
+  input logic                             osc_end,
+  input logic                             osc_abort,
+  input logic                             rd_go,
+  input logic                             switched,
+
+  // mode-register reads
+  input logic [NUM_CH-1:0]             mrr_valid,
+  input logic [NUM_CH-1:0][RANK_W-1:0] mrr_rank,
+  input logic [NUM_CH-1:0][  MA_W-1:0] mrr_ma,
+  input logic [NUM_CH-1:0][      15:0] mrr_data,
+
+  // controller commands and reads in flight
+  input logic [NUM_CH-1:0]                mc_cmd_valid,
+  input cmd_e [NUM_CH-1:0]                mc_cmd,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0] mc_cs,
+  input logic [NUM_CH-1:0]                rd_cmd,
+  input logic [NUM_CH-1:0]                rd_inflight,
+
+  // store model side
+  input logic                                                   model_ready,
+  input logic                                                   model_clamped,
+  input logic [  SP_W-1:0]                                      model_sp,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CNT_W-1:0] model_base,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] model_k
+);
+
+  logic past_valid = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    past_valid <= 1'b1;
+  end
+
+  assign rst_n = past_valid && rst_in;
+
+  fly_trn_cfg_if u_cfg_if ();
+  fly_trn_trk_if u_trk_if ();
+  fly_trn_res_if u_res_if[NUM_CH] ();
+  fly_trn_mon_if u_mon_if ();
+  fly_trn_code_if u_code_if ();
+  fly_trn_codes_if u_codes_if ();
+  fly_trn_stat_if u_stat_if ();
+
+  assign u_cfg_if.cfg       = cfg_in;
+  assign u_cfg_if.start     = 1'b0;
+  assign u_cfg_if.abort     = 1'b0;
+  assign u_cfg_if.fill      = 1'b0;
+  assign u_cfg_if.recenter  = 1'b0;
+  assign u_cfg_if.osc_now   = osc_now;
+
+  assign u_trk_if.osc_go    = osc_go;
+  assign u_trk_if.osc_base  = osc_base;
+  assign u_trk_if.osc_ranks = osc_ranks;
+  assign u_trk_if.osc_end   = osc_end;
+  assign u_trk_if.osc_abort = osc_abort;
+  assign u_trk_if.rd_go     = rd_go;
+  assign u_trk_if.switched  = switched;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_res
+    assign u_res_if[c].res_valid   = 1'b0;
+    assign u_res_if[c].res_pass    = '0;
+    assign u_res_if[c].res_timeout = 1'b0;
+    assign u_res_if[c].mrr_valid   = mrr_valid[c];
+    assign u_res_if[c].mrr_rank    = mrr_rank[c];
+    assign u_res_if[c].mrr_ma      = mrr_ma[c];
+    assign u_res_if[c].mrr_data    = mrr_data[c];
+    assign u_res_if[c].idle        = 1'b1;
+  end
+
+  assign u_mon_if.mc_cmd_valid = mc_cmd_valid;
+  assign u_mon_if.mc_cmd       = mc_cmd;
+  assign u_mon_if.mc_cs        = mc_cs;
+  assign u_mon_if.rd_cmd       = rd_cmd;
+  assign u_mon_if.rd_inflight  = rd_inflight;
+
+  fly_trn_track u_track (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mc_rst_n      (mc_rst_n),
+    .phy_pd_valid  (phy_pd_valid),
+    .phy_pd_late   (phy_pd_late),
+    .phy_gate_valid(phy_gate_valid),
+    .phy_gate_late (phy_gate_late),
+    .phy_vote_rank (phy_vote_rank),
+    .cfg           (u_cfg_if.sink),
+    .trk           (u_trk_if.track),
+    .res           (u_res_if),
+    .mon           (u_mon_if.sink),
+    .code          (u_code_if.writer),
+    .codes         (u_codes_if.sink),
+    .stat          (u_stat_if.track)
+  );
+
+  // read codes of every rank as the phy sees them
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate;
+
+  if (REAL_STORE) begin : g_store
+    fly_trn_code_if u_eye_code_if ();
+    fly_trn_win_if u_win_if ();
+    fly_trn_trial_if u_trial_if ();
+    fly_trn_ld_if u_ld_if ();
+    fly_trn_stat_if u_store_stat_if ();
+
+    // the tracker is the only writer
+    assign u_eye_code_if.valid   = 1'b0;
+    assign u_eye_code_if.sp      = '0;
+    assign u_eye_code_if.ch      = '0;
+    assign u_eye_code_if.rank    = '0;
+    assign u_eye_code_if.field   = F_NONE;
+    assign u_eye_code_if.index   = '0;
+    assign u_eye_code_if.delta   = 1'b0;
+    assign u_eye_code_if.value   = '0;
+    assign u_win_if.req          = 1'b0;
+    assign u_win_if.write        = 1'b0;
+    assign u_win_if.addr         = '0;
+    assign u_win_if.wdata        = '0;
+    assign u_trial_if.valid      = 1'b0;
+    assign u_trial_if.rank       = '0;
+    assign u_trial_if.field      = F_NONE;
+    assign u_trial_if.code       = '0;
+    assign u_trial_if.vref_valid = 1'b0;
+    assign u_trial_if.vref       = '0;
+    assign u_trial_if.ca_hold    = 1'b0;
+    assign u_trial_if.ca_code    = '0;
+    assign u_ld_if.req           = 1'b0;
+    assign u_ld_if.writeback     = 1'b0;
+    assign u_ld_if.sp            = '0;
+
+    fly_trn_store u_store (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (u_cfg_if.sink),
+      .eye_code(u_eye_code_if.store),
+      .trk_code(u_code_if.store),
+      .win     (u_win_if.store),
+      .trial   (u_trial_if.store),
+      .ld      (u_ld_if.store),
+      .codes   (u_codes_if.store),
+      .stat    (u_store_stat_if.store)
+    );
+
+    for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+      for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+        assign rd_dqs[c][r] = u_codes_if.active[c][r].rd_dqs;
+        assign gate[c][r]   = u_codes_if.active[c][r].gate;
+      end
+    end
+  end else begin : g_model
+    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs_q;
+    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate_q;
+    logic                                                    step_up;
+
+    // assumption on the store: an accepted delta write lands at the edge that takes it, and the model's
+    // step always moves the code, where the store's saturates at the ends
+    assign step_up              = !u_code_if.value[VALUE_W-1];
+    assign u_code_if.ready      = model_ready;
+    assign u_code_if.clamped    = model_clamped;
+    assign u_codes_if.active_sp = model_sp;
+    assign u_codes_if.drive     = u_codes_if.active;
+
+    always_comb begin
+      u_codes_if.active = '0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          u_codes_if.active[c][r].base   = model_base[c][r];
+          u_codes_if.active[c][r].k      = model_k[c][r];
+          u_codes_if.active[c][r].rd_dqs = rd_dqs_q[c][r];
+          u_codes_if.active[c][r].gate   = gate_q[c][r];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (u_code_if.valid && u_code_if.ready && u_code_if.delta) begin
+        if (u_code_if.field == F_RD_DQS) begin
+          rd_dqs_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] <=
+              rd_dqs_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] + (step_up ? 1'b1 : '1);
+        end
+        if (u_code_if.field == F_GATE) begin
+          gate_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] <=
+              gate_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] + (step_up ? 1'b1 : '1);
+        end
+      end
+    end
+
+    assign rd_dqs = rd_dqs_q;
+    assign gate   = gate_q;
+  end
+
+  // last cycle's read codes and reads
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs_q1;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate_q1;
+  logic [NUM_CH-1:0]                                       busy_q1;
+  logic                                                    checked_q1;
+
+  always_ff @(posedge clk) begin
+    rd_dqs_q1  <= rd_dqs;
+    gate_q1    <= gate;
+    busy_q1    <= rd_inflight | rd_cmd;
+    checked_q1 <= rst_n;
+  end
+
+  // a read step is presented only in a cycle with no read burst on its channel
+  always_comb begin
+    if (rst_n && u_code_if.valid && (u_code_if.field == F_RD_DQS || u_code_if.field == F_GATE)) begin
+      assert (!rd_inflight[u_code_if.ch] && !rd_cmd[u_code_if.ch]);
+    end
+  end
+
+  // no read code changes across a cycle with a read burst on its channel
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (checked_q1 && rst_n && busy_q1[c]) begin
+        assert (rd_dqs[c] == rd_dqs_q1[c]);
+        assert (gate[c] == gate_q1[c]);
+      end
+    end
+  end
+
+  // the codes do move, so the proof is not vacuous
+  always_comb begin
+    if (checked_q1 && rst_n) begin
+      cover (rd_dqs != rd_dqs_q1);
+      cover (gate != gate_q1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,183 @@
+module fly_trn_track_chk
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+#(
+    parameter int STEPS   = NUM_CH * NUM_RANKS * LANES * 2,
+    parameter int STEP_W  = $clog2(STEPS),
+    parameter int TIMER_W = INTERVAL_W + INTERVAL_UNIT_LOG2
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic mc_rst_n,
+
+  // tracker handshakes
+  input logic                             osc_en,
+  input logic                             osc_req,
+  input logic                             osc_go,
+  input logic                             osc_end,
+  input logic                             osc_abort,
+  input logic                             osc_done,
+  input logic                             rd_req,
+  input logic                             rd_go,
+  input logic                             rd_done,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0] sr,
+  input logic                             round_active,
+  input logic                             flush_active,
+
+  // code writes
+  input logic                   code_valid,
+  input logic                   code_ready,
+  input logic   [     SP_W-1:0] code_sp,
+  input logic   [     CH_W-1:0] code_ch,
+  input logic   [   RANK_W-1:0] code_rank,
+  input field_e                 code_field,
+  input logic   [BIT_IDX_W-1:0] code_index,
+  input logic                   code_delta,
+  input logic   [  VALUE_W-1:0] code_value,
+  input logic   [     SP_W-1:0] active_sp,
+  input logic   [   NUM_CH-1:0] rd_inflight,
+  input logic   [   NUM_CH-1:0] rd_cmd,
+
+  // read steps and counters
+  input logic                                  step_clear,
+  input logic [ STEP_W-1:0]                    step_sel,
+  input logic [  STEPS-1:0][              1:0] pend_next,
+  input logic [  STEPS-1:0]                    step_en,
+  input logic [  STEPS-1:0][       VOTE_W-1:0] vote,
+  input logic [  STEPS-1:0][GAP_TIMEOUT_W-1:0] age,
+  input logic [TIMER_W-1:0]                    timer
+);
+
+  localparam logic [VOTE_W-1:0] VOTE_MAX = {1'b0, {(VOTE_W - 1) {1'b1}}};
+  localparam logic [VOTE_W-1:0] VOTE_MIN = {1'b1, {(VOTE_W - 1) {1'b0}}};
+  localparam logic [GAP_TIMEOUT_W-1:0] AGE_MAX = '1;
+  localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
+  localparam int WRITE_W = CH_W + RANK_W + $bits(field_e) + BIT_IDX_W + 1 + VALUE_W;
+
+  logic               round_write;
+  logic               step_write;
+  logic               step_kept;
+  logic [WRITE_W-1:0] write;
+  logic [WRITE_W-1:0] write_q;
+  logic               aborted_q;
+  logic               round_active_q;
+  logic               flush_active_q;
+  logic [   CH_W-1:0] step_ch_q;
+  logic               step_gone_q;
+
+  assign round_write = code_valid && (code_field == F_BASE || code_field == F_WR_DQ);
+  assign step_write  = code_valid && (code_field == F_RD_DQS || code_field == F_GATE);
+  assign step_kept   = pend_next[step_sel] != '0 && step_en[step_sel] && !step_clear;
+  assign write       = {code_ch, code_rank, code_field, code_index, code_delta, code_value};
+
+  // last cycle's values
+  always_ff @(posedge clk) begin
+    write_q        <= write;
+    round_active_q <= round_active;
+    flush_active_q <= flush_active;
+    step_ch_q      <= code_ch;
+    step_gone_q    <= !step_kept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || osc_go) begin
+      aborted_q <= 1'b0;
+    end else if (osc_abort) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // requests are levels until answered, and none while the controller is in reset
+  a_osc_req_held :
+  assert property (osc_req && !osc_go && mc_rst_n && osc_en |=> osc_req);
+  a_rd_req_held :
+  assert property (rd_req && !rd_go && !step_clear |=> rd_req);
+  a_mc_reset_quiet :
+  assert property (!mc_rst_n |=> !osc_req && !rd_req && sr == '0);
+  a_osc_req_enabled :
+  assert property (!osc_en |=> !osc_req);
+  a_osc_done_pulse :
+  assert property (osc_done |=> !osc_done);
+  a_osc_done_round :
+  assert property (osc_done |-> round_active_q && !round_active);
+  a_rd_done_window :
+  assert property (rd_done |-> flush_active_q && !flush_active);
+
+  // code writes
+  a_code_sp :
+  assert property (code_valid |-> code_sp == active_sp);
+  a_code_field :
+  assert property (code_valid |-> round_write || step_write);
+  a_round_held :
+  assert property (round_write && !code_ready && mc_rst_n |=> osc_abort
+      || (code_valid && write == write_q));
+  a_step_unit :
+  assert property (step_write |-> code_delta && (code_value == VALUE_W'(1) || code_value == '1));
+  a_step_gap :
+  assert property (step_write |-> !rd_inflight[code_ch] && !rd_cmd[code_ch]);
+
+  // a waiting step is withdrawn only when a read starts on its channel, or when the step is dropped
+  a_step_held :
+  assert property (step_write && !code_ready |=> code_valid || rd_inflight[step_ch_q]
+      || rd_cmd[step_ch_q] || step_gone_q || step_clear);
+  a_no_round_after_abort :
+  assert property (aborted_q || osc_abort |-> !round_write);
+  a_round_in_round :
+  assert property (round_write |-> round_active);
+  a_end_in_round :
+  assert property (osc_end |-> round_active || osc_abort);
+
+  // counters saturate
+  for (genvar e = 0; e < STEPS; e++) begin : g_step
+    a_vote_high :
+    assert property (vote[e] == VOTE_MAX |=> vote[e] != VOTE_MIN);
+    a_vote_low :
+    assert property (vote[e] == VOTE_MIN |=> vote[e] != VOTE_MAX);
+    a_age_max :
+    assert property (age[e] == AGE_MAX |=> age[e] == AGE_MAX || age[e] == '0);
+  end
+  a_timer_max :
+  assert property (timer == TIMER_MAX |=> timer == TIMER_MAX || timer == '0);
+
+endmodule
+
+bind fly_trn_track fly_trn_track_chk u_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .mc_rst_n    (mc_rst_n),
+  .osc_en      (cfg.cfg.osc_en),
+  .osc_req     (trk.osc_req),
+  .osc_go      (trk.osc_go),
+  .osc_end     (trk.osc_end),
+  .osc_abort   (trk.osc_abort),
+  .osc_done    (trk.osc_done),
+  .rd_req      (trk.rd_req),
+  .rd_go       (trk.rd_go),
+  .rd_done     (trk.rd_done),
+  .sr          (trk.sr),
+  .round_active(round_active),
+  .flush_active(u_vote.flush_active_q),
+  .code_valid  (code.valid),
+  .code_ready  (code.ready),
+  .code_sp     (code.sp),
+  .code_ch     (code.ch),
+  .code_rank   (code.rank),
+  .code_field  (code.field),
+  .code_index  (code.index),
+  .code_delta  (code.delta),
+  .code_value  (code.value),
+  .active_sp   (codes.active_sp),
+  .rd_inflight (mon.rd_inflight),
+  .rd_cmd      (mon.rd_cmd),
+  .step_clear  (vote_clear),
+  .step_sel    (u_vote.sel),
+  .pend_next   (u_vote.pend_next),
+  .step_en     (u_vote.entry_en),
+  .vote        (u_vote.vote_q),
+  .age         (u_vote.age_q),
+  .timer       (timer_q)
+);
