@@ -389,8 +389,13 @@ Word Contents
      5 wr_dqs lane 1, 6 gate lane 0, 7 gate lane 1
 5    byte 0 rd_dqs lane 0, 1 rd_dqs lane 1, 2 rd_vref lane 0, 3 rd_vref lane 1, 4 vref_dq, 5 to 7 zero
 6    [15:0] base lane 0, [31:16] k lane 0, [47:32] base lane 1, [63:48] k lane 1
-7    byte 0 ca, 1 cs, 2 vref_ca, 3 to 7 zero
+7    byte 0 ca, 1 cs, 2 vref_ca, [39:24] applied lane 0, [55:40] applied lane 1, byte 7 zero
 ==== ===================================================================================================
+
+The applied field of a lane is the signed sum of the oscillator changes written to its wr_dq codes since
+they were last trained (see `Oscillator rounds`_). A write of the lane's base by the BASE step, or of any of its wr_dq codes by the write
+eye, sets it to 0, and the default fill clears it. Code-window writes of word 6 or of the wr_dq words leave it
+as it is, so software that moves codes itself also writes word 7.
 
 The active set point's words of both channels and ranks are held in the active registers, which drive the
 PHY. The RAM holds the other two set points. Its words of the active set point are stale until the next
@@ -546,10 +551,16 @@ The count of lane 0 is {MR19, MR18} from byte 0 of the MRR data. The count of la
 byte mode and from byte 0 with x16 dies. For each channel, rank and lane with a k that is not zero:
 
 * a count of 0 or 0xFFFF is discarded and raises OSC_COUNT;
-* change = (k x (base - count)) >>> 12, signed, with an arithmetic shift;
+* the correction since training is target = (k x (base - count)) >>> 12, signed, with an arithmetic shift,
+  and the change of this round is change = target - applied, where applied is the lane's sum of the changes
+  already written (word 7);
 * a change whose magnitude exceeds ``OSC_LIMIT`` is discarded and raises OSC_LIMIT;
 * a change whose magnitude is at least ``OSC_THRESHOLD`` and not zero is added to every wr_dq code of the
-  lane, DMI included, saturated to 0 to 255, and a saturated code raises CLAMP.
+  lane, DMI included, saturated to 0 to 255, and to the lane's applied sum (saturated to the signed 16-bit
+  range). A saturated code raises CLAMP, and applied still takes the whole change.
+
+Because base stays at its trained value and each round writes only the difference to what is already
+applied, a drift that holds still moves the codes once, and rounding errors do not add up over rounds.
 
 The write DQS codes are never changed by tracking. Every count read goes to ``OSC_COUNTcr``, and the ROUND
 event is raised at the end. ``OSC_LIMIT`` must be at most 255.
@@ -588,8 +599,11 @@ Re-centring
 eye, in one window with the tracking deadline, for every present awake rank on both channels, with no Vref
 sweep. It writes MR32, MR40, MR15 and MR20 first, and sweeps from lo = max(0, smallest rd_dqs of the rank -
 ``RECENTER_SPAN``) to hi = min(255, largest rd_dqs + rd_dq of the rank + ``RECENTER_SPAN``), with the
-``CODE_STEP``, ``REPEATS`` and ``MIN_WIDTH`` of ``SWEEP_RDEYE``. Its results and errors are those of RDEYE for
-the active set point. It raises no event, and ``TRK_BUSY`` falls at its end.
+``CODE_STEP``, ``REPEATS`` and ``MIN_WIDTH`` of ``SWEEP_RDEYE``. The smallest and largest are taken over both
+channels and both lanes. Its results and errors are those of RDEYE for the active set point. It raises no
+event, and ``TRK_BUSY`` falls at its end. The pass finds the centre only when the sweep holds the whole eye, so
+``RECENTER_SPAN`` must be at least half the widest read eye plus the drift since the codes were last set. A
+narrower span cuts the runs at the ends of the sweep and moves the centres found.
 
 Rank power state
 ~~~~~~~~~~~~~~~~
@@ -711,7 +725,7 @@ Offset      Name             Access Fields (reset value)
 0x008       DEV              rw     [1:0] RANKS (1), [4] BYTE_MODE (0)
 0x00c       TRK_CTRL         rw     [0] OSC_EN (0), [1] OSC_TIMER (0), [2] RD_EN (0), [3] GATE_EN (0),
                                     [4] TRK_AFTER_SWITCH (0), [5] RECENTER_AFTER_SWITCH (0),
-                                    [15:8] RECENTER_SPAN (8)
+                                    [15:8] RECENTER_SPAN (32)
 0x010       TRN_DEADLINE     rw     [31:0] training window deadline (0x0100_0000)
 0x014       TRK_DEADLINE     rw     [15:0] tracking window deadline (4096), [23:16] TIMEOUT (64)
 0x018       OSC_LIMIT        rw     [11:0] OSC_THRESHOLD (1), [27:16] OSC_LIMIT (32)
@@ -832,7 +846,7 @@ Word    Bits   Field         Meaning                                            
 +0x00   31:24  MR2           MR2 value of the set point, without write leveling           0x3F, 0x1B, 0x09
 +0x04   7:0    T_MRW         gap after an MRW                                             5, 3, 2
 +0x04   15:8   T_MRR         gap after an MRR                                             4, 2, 1
-+0x04   23:16  T_CMD         gap after an MPC or a GATE primitive                         4, 2, 2
++0x04   23:16  T_CMD         gap after an MPC or a GATE primitive                         5, 3, 2
 +0x04   31:24  T_WR_RD       MPC WR FIFO to MPC RD FIFO                                   16, 8, 4
 +0x08   7:0    T_VREF        wait after a Vref change                                     134, 67, 34
 +0x08   15:8   T_CBT         gap after a CBT primitive                                    134, 67, 34
@@ -918,8 +932,8 @@ Programming sequence
 
 From power-up, software brings the unit, the controller and the DRAM up in this order.
 
-#. Release ``trn_rst_n``. The recovery requests the PLL with the undefined ``ACTIVE_SP``, so the PLL must
-   acknowledge any value of ``pll_freq`` at power-up. Wait until ``mc_init_complete`` is high.
+#. Release ``trn_rst_n`` and wait until ``mc_init_complete`` is high. With the controller in reset the
+   recovery makes no PLL request.
 #. Program ``DEF0`` to ``DEF2`` if the reset values do not suit the PHY, write ``CMD.FILL`` and wait until
    ``STATUS.FILL_BUSY`` is low. Set point 0 is now active with the default codes.
 #. Program ``DEV``, the sweeps, the set points, ``MR_A``, ``MR_B``, ``LFSR_SEED``, the deadlines and

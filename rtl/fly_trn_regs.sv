@@ -158,7 +158,7 @@ module fly_trn_regs
       sp = (index - R_SP) / SP_WORDS;
       unique case ((index - R_SP) % SP_WORDS)
         W_LAT:   value = (sp == 0) ? 32'h3f04_0805 : (sp == 1) ? 32'h1b03_0403 : 32'h0902_0202;
-        W_GAP0:  value = (sp == 0) ? 32'h1004_0405 : (sp == 1) ? 32'h0802_0203 : 32'h0402_0102;
+        W_GAP0:  value = (sp == 0) ? 32'h1005_0405 : (sp == 1) ? 32'h0803_0203 : 32'h0402_0102;
         W_GAP1:  value = (sp == 0) ? 32'h1610_8686 : (sp == 1) ? 32'h0b08_4343 : 32'h0604_2222;
         W_GUARD: value = (sp == 0) ? 32'h0200_00a8 : (sp == 1) ? 32'h0100_0054 : 32'h0080_002b;
         default: value = (sp == 0) ? 32'h0000_0000 : 32'h0001_0000;
@@ -173,7 +173,7 @@ module fly_trn_regs
       unique case (index)
         R_TRAIN:        value = 32'h0013_303f;
         R_DEV:          value = 32'h0000_0001;
-        R_TRK_CTRL:     value = 32'h0000_0800;
+        R_TRK_CTRL:     value = 32'h0000_2000;
         R_TRN_DEADLINE: value = 32'h0100_0000;
         R_TRK_DEADLINE: value = 32'h0040_1000;
         R_OSC_LIMIT:    value = 32'h0020_0001;
