@@ -247,7 +247,9 @@ If ``mc_phyupd_ack`` falls while ``mc_phyupd_req`` is high (the controller's scr
 controller was reset), the unit issues no command from the next cycle on and gives the bus back at once. The
 command group belongs to the controller again by the second cycle after the first cycle in which the
 acknowledge is low. The unit's read data that is still due is taken by the unit and never passed to the
-controller, and its write data that is already due is still driven. The unit then drops ``mc_phyupd_req``,
+controller, and its write data that is already due is still driven. The sweep codes of the step in progress
+stay on the code outputs until that read data has returned or timed out, so no read code changes under a read
+in flight. The unit then drops ``mc_phyupd_req``,
 reports the WITHDRAW error and ends the training start or tracking operation as a deadline does.
 
 Frequency change
@@ -662,7 +664,10 @@ window in progress (unit owns the bus)         the owner returns to the controll
                                                reaches the controller, within ``RDLAT`` + 1 cycles of the reset,
                                                before the data of any read that the controller issues after the
                                                window, and the controller drops it because it has no read
-                                               outstanding. Write data still due is not driven. The DRAM may be
+                                               outstanding. Write data still due is not driven. The sweep codes
+                                               leave the code outputs with the reset, so a read of the unit in
+                                               flight can see its codes change, and a read whose ``rddata_en``
+                                               had not yet been raised returns no data. The DRAM may be
                                                inside the gap of the unit's last command, so the controller's
                                                PHY-update script must wait at least the largest gap of the active
                                                set point after its handshake ends.
