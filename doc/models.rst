@@ -215,3 +215,254 @@ several forwards from one entry  A full write to X is held unissued (write queue
                                  three or more reads of X enter and are forwarded. All return the write's
                                  data, and the entry is reused only after the last copy.
 ================================ ======================================================================
+
+Training models
+===============
+
+The training unit ``fly_trn_top`` is verified against a PHY channel model, ``trn_phy_model``, and one
+device model ``lpddr4_dev`` per channel behind it. The channel model stands for the PHY datapath: it takes the
+unit's PHY-side ports by their names, gives every bit an eye from a seed, applies the delay and Vref codes
+that the unit drives, corrupts data outside the eyes, answers the primitives and the PLL handshake, and
+produces the phase-detector and gate votes of mission reads. ``trn_phy_env`` holds the channel model and
+both device models, so that a testbench instantiates one module. The files are listed in
+``dv/model/trn_models.f``, and the enumerations of the knobs are in ``trn_phy_pkg``.
+
+Expected codes of a test come from the truth functions below, which give the eyes, edges and delays at the
+current simulation time. They never come from the unit.
+
+Eyes and codes
+--------------
+
+Every code is an integer from 0 to 255, and a code passes an eye of centre *c* and width *w* when it lies in
+[*c* - *w*/2, *c* + *w*/2). The eyes are kept per set point, channel and rank, and the data eyes also per
+lane and bit, where bit 8 is DMI.
+
+=========== ==================================== ============================== ==========================
+Path        Position                             Vref                           Eye
+=========== ==================================== ============================== ==========================
+read        ``rd_dqs[lane] + rd_dq[lane][bit]``  ``rd_vref[lane]``              per bit
+write       ``wr_dq[lane][bit]``                 MR14 of the FSP-OP set         per bit
+CA          ``ca``                               MR12 in force                  per channel and rank
+CS          ``cs``                               MR12 in force                  per channel and rank
+=========== ==================================== ============================== ==========================
+
+MR12 in force is that of the FSP-WR set while MR13 OP[0] is set and that of the FSP-OP set otherwise. The
+width at a Vref is the seed's width less ``slope`` times the Vref's distance from the best Vref, but never
+less than ``floor`` times the seed's width. The seed draws the CA and CS centres from 120 to 136 with widths of 80 to 100, so the
+default CA and CS codes of 128 pass at any VrefCA. The read centres of a lane are drawn from 90 to 160 and
+the write centres from 105 to 150, each bit within ``bit_skew`` codes of its lane, with widths of 28 to 40. Centres are whole codes and
+widths are even until drift moves them.
+
+The codes are taken from the rank of the command's ``cs`` in its command cycle. Each data bit whose code
+lies outside its eye is inverted in all sixteen beats of the burst, so every pattern fails on it. A read
+whose gate code lies more than ``gate_early`` codes before the strobe's arrival, or more than
+``gate_late`` after it, fails on every bit of the lane.
+
+Write leveling and the gate are edge targets. The DRAM's CK as sampled by DQS is a square wave over the
+``wr_dqs`` code, 1 from each rising edge for half the period. The seed puts the first rising edge between
+half a period and a period above code 0 with a period of 64 codes, so a sweep from 0 crosses four periods.
+The gate sample is 0 below the strobe's arrival code and 1 at and above it. Arrivals are drawn from 60.5 to
+140.5.
+
+Drift
+-----
+
+Each die has a tDQS2DQ (400 to 450 ps from the seed). A die is the lane in byte mode, and lane 0's die in
+x16 mode. A change of its tDQS2DQ, by drift or by ``set_dqs2dq``, moves the write centres of its lanes by the
+change over the set point's code delay (``code_ps``, by default 3.66, 7.32 and 14.65 ps), and the device's
+oscillator count follows the same tDQS2DQ. Any tDQS2DQ from 250 to 600 ps keeps the default write eyes
+within the code range at every set point. A change of count then needs a code change of K x (base - count) / 4096 with
+K = 4096 x 2 x tDQS2DQ\ :sup:`2` / (run time x ``code_ps``), which ``expected_k`` returns for the tDQS2DQ
+at the time of the call. Drift of tDQSCK, per channel and rank, moves the gate arrival and, while
+``dqsck_moves_rd_eye`` is set (the default), the read centres by the same number of codes. Both drifts are
+linear at a programmed rate in ps per microsecond, and a new rate continues from the present value.
+
+Votes and samples
+-----------------
+
+A RD from the controller gets one vote per lane with the first data cycle, on ``phy_vote_rank`` its rank.
+``phy_pd_late`` is set when more of the lane's nine bits sample before their centres than after, and
+``phy_pd_valid`` is low on a tie. ``phy_gate_late`` is set when the arrival lies above the gate code plus
+``gate_ref``, and ``phy_gate_valid`` is low when both are equal. Reads of the unit (MRR, read calibration and
+the read FIFO) get no votes.
+
+Each sampling primitive returns one ``phy_sample_valid`` cycle ``sample_latency`` cycles after its command
+(4 by default, at least 2). CBT_PAT returns the device's echo on bits 5:0, inverted when the CA or CS code
+lies outside its eye. WL_PULSE returns the level of each lane at its ``wr_dqs`` code on byte *lane*, and 0
+while the DRAM is not in write leveling. GATE issues a read DQ calibration to the device and returns the
+level at the lane's gate code, and 0 if the device gave no burst.
+
+PLL
+---
+
+On ``pll_req`` the model takes ``pll_freq``. For the set point it runs at, it raises ``pll_ack`` in the
+next cycle. Otherwise ``clock_sp`` changes to the new set point at once, which tells the testbench to run that
+clock period, and ``pll_ack`` rises ``pll_cycles`` cycles later (20 by default), when ``sp`` also changes.
+``pll_ack`` falls in the cycle after ``pll_req`` is seen low, and a move whose request fell early still
+completes. The latencies ``sp_wrlat``, ``sp_rddata_en`` and ``sp_rdlat`` of ``sp`` apply to each command.
+
+Device model
+------------
+
+The device model takes the primitives on ``prim_valid`` and ``prim`` with ``cs`` and ``op``, and the
+tDQS2DQ of each die on ``dqs2dq_fs``. It keeps MR12 and MR14 per FSP set.
+
+================== =====================================================================================
+Feature            Behaviour
+================== =====================================================================================
+CBT                MR13 OP[0] enters the mode, CBT_ENTER and CBT_EXIT bracket the patterns. CBT_PAT is
+                   echoed on ``echo`` in the next cycle and CBT_VREF writes OP[6:0] to MR12 of FSP-WR.
+write leveling     MR2 OP[7] enters the mode, in any FSP set. WL_PULSE is only checked.
+read calibration   MPC 0x43 returns beat *i* as bit *i* of {MR40, MR32} on every DQ, inverted by MR15 on
+                   lane 0 and by MR20 on lane 1, and uninverted on ``rd_dmi``.
+FIFO               MPC 0x47 writes the next of five entries with its data and ``wr_mask`` as DMI, MPC 0x41
+                   reads the next entry with its DMI.
+oscillator         MPC 0x4B starts it. With MR23 = 0 MPC 0x4D stops it, otherwise it stops after MR23 x 16
+                   DRAM clocks (a quarter of the measured ``clk`` period). Each die's count, run time /
+                   (2 x tDQS2DQ) saturated at 0xFFFF, is read in MR18 (low byte) and MR19.
+================== =====================================================================================
+
+The training rules below add to those of the controller's testbench. A rule needs the larger of its
+nanoseconds and its DRAM clocks, set with ``set_train_timing(rule, ns, nck)``, and 0 and 0 turn it off.
+The primitives also keep ``rfc_ab``, ``rp_ab``, ``mrr`` and ``xsr``, and CBT_ENTER keeps ``mrw``.
+
+=============== ================ ==========================================================================
+Rule            Default          Violation
+=============== ================ ==========================================================================
+``mrd``         14 ns, 10 nCK    MRW to a training MPC, an MRR of MR18 or MR19, or CBT_ENTER
+``mpc``         8 nCK            MPC 0x41, 0x43 or 0x47 to the next of these
+``wr_rd_fifo``  10 ns, 16 nCK    MPC 0x47 to MPC 0x41
+``osco``        40 ns, 8 nCK     oscillator stop to an MRR of MR18 or MR19
+``cbt_entry``   250 ns           CBT_ENTER to CBT_PAT or CBT_VREF
+``cbt_pattern`` 8 nCK            CBT_PAT to CBT_PAT
+``cbt_exit``    10 ns            CBT_EXIT to the MRW that clears MR13 OP[0]
+``cbt_off``     14 ns, 10 nCK    that MRW to any command but MRW of MR13
+``wl_entry``    40 nCK           MRW that sets MR2 OP[7] to WL_PULSE
+``wl_pulse``    20 ns            WL_PULSE to WL_PULSE
+``wl_exit``     20 ns            WL_PULSE to the MRW that clears MR2 OP[7]
+``wl_off``      14 ns, 10 nCK    that MRW to any command but MRW of MR2
+``cbt_state``   none             a command in CBT other than the MRW of MR13, a CBT primitive out of order
+``wl_state``    none             a command other than MRW in write leveling, or WL_PULSE outside it
+``osc_state``   none             MRR of MR18 or MR19 while the oscillator runs, a start while it runs, or a
+                                 stop while none runs
+``fifo_state``  none             MPC 0x41 before any MPC 0x47 of the rank
+=============== ================ ==========================================================================
+
+Channel model rules
+-------------------
+
+The write-data and read-data rules of the controller's PHY model hold for WR, MWR and MPC 0x47 (write)
+and for RD, MRR, MPC 0x43 and MPC 0x41 (read), with the latencies of the set point in the command cycle.
+
+======================== ==============================================================================
+Rule                     Violation
+======================== ==============================================================================
+``ca_eye``               a DRAM command whose rank has its CA or CS code outside its eye
+``code_in_flight``       a read code (``rd_dqs``, ``rd_dq``, ``rd_vref``, ``gate``) of a rank changes between
+                         a read command of the rank and its last data cycle
+``bad_primitive``        a primitive with a ``cs`` that is not one-hot, or code 7
+``bus_during_pll``       a command or data enable while the PLL moves, or data in flight when it starts
+``pll_freq_changed``     ``pll_freq`` changed while ``pll_req`` is high
+``pll_req_during_ack``   ``pll_req`` raised while ``pll_ack`` is high
+``device_burst``,        a burst or echo from a device that no command asked for
+``device_echo``
+======================== ==============================================================================
+
+Knobs and truth
+---------------
+
+The functions and tasks below are called on the ``trn_phy_env`` instance, or on its ``u_phy``. Arguments
+are the set point *s*, channel *c*, rank *r*, lane *l*, bit *b* and die *d*. The seed is the parameter
+``SEED``, and ``set_seed`` draws every eye again and clears the faults, but not the drift.
+
+==================================================== ============================================================
+Truth                                                Returns
+==================================================== ============================================================
+``rd_centre(s,c,r,l,b)``, ``wr_centre``              eye centre in codes now
+``rd_width(s,c,r,l,b,vref)``, ``wr_width``           eye width in codes at that Vref (0 for a closed eye)
+``ca_centre(s,c,r)``, ``cs_centre``                  CA and CS centres
+``ca_width(s,c,r,vref)``, ``cs_width``               CA and CS widths at that VrefCA
+``best_rd_vref(s,c,r,l)``, ``best_vref_dq(s,c,r)``,  Vref of the widest eye
+``best_vref_ca(s,c,r)``
+``wl_edge(s,c,r,l)``, ``wl_period``, ``wl_level``    first rising edge, period and level at a code
+``wl_first_edge(s,c,r,l,from,zeros)``                first code from ``from`` that samples 1 after ``zeros`` codes
+                                                     that sample 0, or -1
+``gate_arrival(s,c,r,l)``, ``gate_edge``,            strobe arrival (real), the first gate code that samples 1,
+``gate_level``                                       and the level at a code
+``dqs2dq_ps(c,r,d)``, ``dqsck_ps(c,r)``              tDQS2DQ now and the tDQSCK drift so far
+``code_delay_ps(s)``                                 delay of one code
+``expected_count(c,r,d,run_ns)``                     oscillator count for a run time
+``expected_k(c,r,d,run_ns,code_ps)``                 K of the die for its tDQS2DQ now
+``mr_value(c,r,fsp,ma)``, ``osc_value(c,r,d)``       device mode register and oscillator count
+``count_of(rule)``, ``clear_counts()``               violations of one rule in all three models
+==================================================== ============================================================
+
+======================================================= ======================================================
+Knob                                                    Effect
+======================================================= ======================================================
+``set_seed(seed)``                                      draw every eye, edge, arrival and tDQS2DQ again
+``set_width_range(path, low, high)``                    range of widths of a path for the next draw
+``set_vref_shape(path, slope, floor)``                  narrowing away from the best Vref (0.5 and 0.5 for
+                                                        read, 1.0 and 0.5 for the others)
+``set_bit_skew(codes)``                                 spread of bit centres in a lane for the next draw
+``set_code_ps(s, ps)``                                  delay of one code at a set point
+``set_eye(path,s,c,r,l,b,centre,width)``                one eye (lane and bit ignored for CA and CS)
+``set_best_vref(path,s,c,r,l,vref)``                    best Vref (lane used by the read path only)
+``set_wl(s,c,r,l,edge,period)``                         write-leveling edge and period
+``set_gate_arrival(s,c,r,l,code)``                      strobe arrival
+``set_dqs2dq(c,r,d,ps)``                                tDQS2DQ of a die now, moving its write eyes
+``set_dqs2dq_drift(c,r,d,rate)``, ``set_dqsck_drift``   drift rate in ps per microsecond
+``set_dqsck_moves_rd_eye(on)``                          whether tDQSCK drift moves the read centres
+``set_sample_latency(cycles)``, ``set_pll_cycles``      sample and PLL latencies
+``set_gate_window(early, late, reference)``             gate margins (128 and 16) and ``gate_ref`` (0)
+``set_checks(ca_eye, code_stable)``                     turn the ``ca_eye`` and ``code_in_flight`` rules off
+``set_train_timing(rule, ns, nck)``                     limit of a device training rule on both channels
+``fault_closed_eye(path,s,c,r,l,b)``                    one bit never passes
+``fault_no_edge(kind,c,r,l)``                           write-leveling or gate samples stay 0
+``fault_drop_reads(c, n)``                              the next *n* reads return no data
+``fault_drop_samples(c, n)``                            the next *n* samples never return
+``fault_pll_stuck(on)``                                 ``pll_ack`` never rises
+``fault_osc_count(c,r,d,kind)``                         the count reads 0 or 0xFFFF
+``clear_faults()``                                      remove every fault
+======================================================= ======================================================
+
+A testbench that instantiates ``trn_phy_env`` drives its clock with the period of ``clock_sp``, and sets
+``gate_ref`` to the negated edge offset of the gate step if the gate loop is to hold the trained code.
+
+Self-tests
+----------
+
+``tb_trn_models`` drives the wrapper directly, with no RTL, and checks each feature against expectations
+computed in the test from the programmed knobs. It runs with ``SELF_TEST`` = 1 and requires zero violations,
+except in the timing test, where each planted fault must break exactly its own rule.
+
+======================= ===================================================================================
+Test                    Content
+======================= ===================================================================================
+``trn_model_read_eye``  read-calibration sweep of every bit at the best Vref and 12 codes off it: a bit
+                        passes exactly inside its eye, and over as many codes as its width
+``trn_model_write_eye`` FIFO write and read sweep of every bit at a Vref 8 codes off the best, the same checks
+``trn_model_osc``       counts of two dies for a stop by MPC and by the MR23 timer, drift of one die, the
+                        write eye and K consistent with the count, x16 lanes following die 0
+``trn_model_edges``     write-leveling square wave and its first edges, gate sample against the arrival
+``trn_model_cbt``       echo against the CA eye at a VrefCA off the best, MR12 written by CBT_VREF, CS outside
+                        its eye
+``trn_model_mission``   write and read back, votes late and early, one failing read bit and one failing
+                        write bit, no votes for read calibration
+``trn_model_drift``     tDQSCK drift moves read centres and gate arrival at two set points, and the knob
+``trn_model_pll``       move, clock period and latencies at set point 1, request for the present set point,
+                        stuck PLL
+``trn_model_faults``    closed eye, dropped reads and samples, no gate edge, forced counts
+``trn_model_timing``    one planted fault per rule: ``rfc_ab``, ``rp_ab``, ``mrd``, ``osco``, ``osc_state``,
+                        ``wl_entry``, ``wl_state``, ``cbt_entry``, ``fifo_state``
+``trn_model_all``       all of the above in one run, on another seed
+======================= ===================================================================================
+
+Limits of the training models
+-----------------------------
+
+The write DQS code affects only write leveling, and data written with a DQS code far from its leveled
+position is not corrupted. Eyes do not move with the Vref, only narrow. A device echoes the pattern it was
+given, and the channel model inverts it for a CA or CS code outside its eye. The oscillator count takes
+tDQS2DQ at the stop, not averaged over the run, and MR14 takes effect only in the FSP-OP set, so a Vref
+sweep of the write eye must run with FSP-WR equal to FSP-OP.

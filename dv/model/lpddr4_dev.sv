@@ -8,7 +8,8 @@ module lpddr4_dev
     parameter real        MR4_GRACE_NS   = 10000.0,
     parameter real        RETENTION_REFI = 20.0,
     parameter logic [7:0] FILL_BYTE      = 8'h00,
-    parameter bit         SELF_TEST      = 1'b0
+    parameter bit         SELF_TEST      = 1'b0,
+    parameter int         CK_PER_CLK     = 4
 ) (
     input logic clk,
     input logic dram_reset_n,
@@ -36,8 +37,20 @@ module lpddr4_dev
     input logic [CHUNK_STRB_W-1:0] wr_mask,
 
     // read burst to the phy
-    output logic               rd_valid,
-    output logic [CHUNK_W-1:0] rd_data,
+    output logic                    rd_valid,
+    output logic [     CHUNK_W-1:0] rd_data,
+    output logic [CHUNK_STRB_W-1:0] rd_dmi,
+
+    // training primitives and the dies' dqs-to-dq delay from the phy
+    input  logic                        prim_valid,
+    input  logic [      2:0]            prim,
+    input  logic [RANKS-1:0][1:0][31:0] dqs2dq_fs,
+    output logic                        echo_valid,
+    output logic [      5:0]            echo,
+    output logic [RANKS-1:0]            cbt_mode,
+    output logic [RANKS-1:0]            wl_mode,
+    output logic [RANKS-1:0][7:0]       vref_ca,
+    output logic [RANKS-1:0][7:0]       vref_dq,
 
     // status
     output logic        [RANKS-1:0] fsp_op,
@@ -50,6 +63,33 @@ module lpddr4_dev
   localparam int MR_COUNT = 64;
   localparam int MR_FSP = 13;
   localparam int MR_TEMP = 4;
+  localparam int MR_WL = 2;
+  localparam int MR_VREF_CA = 12;
+  localparam int MR_VREF_DQ = 14;
+  localparam int MR_INV_LO = 15;
+  localparam int MR_OSC_LO = 18;
+  localparam int MR_OSC_HI = 19;
+  localparam int MR_INV_HI = 20;
+  localparam int MR_OSC_RUN = 23;
+  localparam int MR_PAT_A = 32;
+  localparam int MR_PAT_B = 40;
+  localparam int FIFO_LEN = 5;
+  localparam int BURST_BEATS = 16;
+  localparam logic [7:0] FIFO_BANK = 8'hff;
+
+  // training operands and primitives
+  localparam logic [OP_W-1:0] MPC_RD_FIFO = 8'h41;
+  localparam logic [OP_W-1:0] MPC_RD_DQCAL = 8'h43;
+  localparam logic [OP_W-1:0] MPC_WR_FIFO = 8'h47;
+  localparam logic [OP_W-1:0] MPC_OSC_START = 8'h4b;
+  localparam logic [OP_W-1:0] MPC_OSC_STOP = 8'h4d;
+  localparam logic [2:0] PRIM_CBT_ENTER = 3'd1;
+  localparam logic [2:0] PRIM_CBT_PAT = 3'd2;
+  localparam logic [2:0] PRIM_CBT_VREF = 3'd3;
+  localparam logic [2:0] PRIM_CBT_EXIT = 3'd4;
+  localparam logic [2:0] PRIM_WL_PULSE = 3'd5;
+
+  typedef logic [CHUNK_STRB_W-1:0] dmi_t;
 
   typedef struct packed {
     logic [7:0]       rank;
@@ -59,40 +99,40 @@ module lpddr4_dev
   } burst_addr_t;
 
   // bank state
-  bit                        bank_open   [RANKS]           [   BANKS];
-  logic        [  ROW_W-1:0] open_row    [RANKS]           [   BANKS];
-  real                       t_act       [RANKS]           [   BANKS];
-  real                       t_rd        [RANKS]           [   BANKS];
-  real                       t_wr        [RANKS]           [   BANKS];
-  logic        [        3:0] c_wr        [RANKS]           [   BANKS];
-  real                       t_pre       [RANKS]           [   BANKS];
-  real                       t_refpb     [RANKS]           [   BANKS];
-  bit                        round_done  [RANKS]           [   BANKS];
+  bit                        bank_open    [RANKS]           [   BANKS];
+  logic        [  ROW_W-1:0] open_row     [RANKS]           [   BANKS];
+  real                       t_act        [RANKS]           [   BANKS];
+  real                       t_rd         [RANKS]           [   BANKS];
+  real                       t_wr         [RANKS]           [   BANKS];
+  logic        [        3:0] c_wr         [RANKS]           [   BANKS];
+  real                       t_pre        [RANKS]           [   BANKS];
+  real                       t_refpb      [RANKS]           [   BANKS];
+  bit                        round_done   [RANKS]           [   BANKS];
 
   // rank state
-  real                       t_act_rank  [RANKS];
-  int                        act_bank    [RANKS];
-  real                       t_faw       [RANKS]           [       4];
-  real                       t_rd_rank   [RANKS];
-  real                       t_wr_rank   [RANKS];
-  logic        [        3:0] c_wr_rank   [RANKS];
-  real                       t_refpb_rank[RANKS];
-  int                        refpb_bank  [RANKS];
-  real                       t_preab     [RANKS];
-  real                       t_refab     [RANKS];
-  real                       t_pde       [RANKS];
-  real                       t_pdx       [RANKS];
-  real                       t_sre       [RANKS];
-  real                       t_srx       [RANKS];
-  real                       t_mrr       [RANKS];
-  real                       t_mrw       [RANKS];
-  logic        [        3:0] c_mrw       [RANKS];
-  real                       t_zq_start  [RANKS];
-  real                       t_zq_latch  [RANKS];
-  bit                        in_pd       [RANKS];
-  bit                        in_sr       [RANKS];
-  bit                        zq_started  [RANKS];
-  bit                        zq_done     [RANKS];
+  real                       t_act_rank   [RANKS];
+  int                        act_bank     [RANKS];
+  real                       t_faw        [RANKS]           [       4];
+  real                       t_rd_rank    [RANKS];
+  real                       t_wr_rank    [RANKS];
+  logic        [        3:0] c_wr_rank    [RANKS];
+  real                       t_refpb_rank [RANKS];
+  int                        refpb_bank   [RANKS];
+  real                       t_preab      [RANKS];
+  real                       t_refab      [RANKS];
+  real                       t_pde        [RANKS];
+  real                       t_pdx        [RANKS];
+  real                       t_sre        [RANKS];
+  real                       t_srx        [RANKS];
+  real                       t_mrr        [RANKS];
+  real                       t_mrw        [RANKS];
+  logic        [        3:0] c_mrw        [RANKS];
+  real                       t_zq_start   [RANKS];
+  real                       t_zq_latch   [RANKS];
+  bit                        in_pd        [RANKS];
+  bit                        in_sr        [RANKS];
+  bit                        zq_started   [RANKS];
+  bit                        zq_done      [RANKS];
 
   // channel data bus
   real                       t_rd_ch;
@@ -101,35 +141,67 @@ module lpddr4_dev
   int                        cas_rank;
 
   // refresh accounting, debt in units of the refresh mode
-  bit                        account_on  [RANKS];
-  real                       debt        [RANKS];
-  bit                        debt_flag   [RANKS];
-  real                       since_ref   [RANKS]           [   BANKS];
-  bit                        retain_flag [RANKS]           [   BANKS];
-  int                        rate_now    [RANKS];
-  int                        rate_seen   [RANKS];
-  real                       t_rate_seen [RANKS];
-  int                        rate_acct   [RANKS];
-  real                       t_derate_on [RANKS];
+  bit                        account_on   [RANKS];
+  real                       debt         [RANKS];
+  bit                        debt_flag    [RANKS];
+  real                       since_ref    [RANKS]           [   BANKS];
+  bit                        retain_flag  [RANKS]           [   BANKS];
+  int                        rate_now     [RANKS];
+  int                        rate_seen    [RANKS];
+  real                       t_rate_seen  [RANKS];
+  int                        rate_acct    [RANKS];
+  real                       t_derate_on  [RANKS];
   int                        derate_edges;
-  int                        rate_next   [RANKS];
-  real                       t_rate_next [RANKS];
+  int                        rate_next    [RANKS];
+  real                       t_rate_next  [RANKS];
   real                       t_update;
 
   // mode registers
-  logic        [        7:0] mr_common   [RANKS]           [MR_COUNT];
-  logic        [        7:0] mr_set      [RANKS]           [       2] [MR_COUNT];
-  int                        fsp_switches[RANKS];
+  logic        [        7:0] mr_common    [RANKS]           [MR_COUNT];
+  logic        [        7:0] mr_set       [RANKS]           [       2] [MR_COUNT];
+  int                        fsp_switches [RANKS];
+
+  // training state
+  bit                        cbt_on       [RANKS];
+  bit                        cbt_signal   [RANKS];
+  bit                        wl_on        [RANKS];
+  real                       t_mrw_only   [RANKS];
+  real                       t_cbt_enter  [RANKS];
+  real                       t_cbt_exit   [RANKS];
+  real                       t_cbt_off    [RANKS];
+  real                       t_cbt_pat    [RANKS];
+  real                       t_wl_on      [RANKS];
+  real                       t_wl_off     [RANKS];
+  real                       t_wl_pulse   [RANKS];
+  real                       t_mpc_train  [RANKS];
+  real                       t_wr_fifo    [RANKS];
+  bit                        osc_running  [RANKS];
+  real                       t_osc_start  [RANKS];
+  real                       t_osc_end    [RANKS];
+  real                       osc_run_ns   [RANKS];
+  logic        [       15:0] osc_count    [RANKS]           [       2];
+  logic        [CHUNK_W-1:0] fifo_data    [RANKS]           [FIFO_LEN];
+  dmi_t                      fifo_dmi     [RANKS]           [FIFO_LEN];
+  int                        fifo_wr_ptr  [RANKS];
+  int                        fifo_rd_ptr  [RANKS];
+  int                        fifo_fill    [RANKS];
+  real                       train_ns     [string];
+  int                        train_nck    [string];
+  real                       t_edge;
+  real                       tck_dram;
 
   // storage
-  logic        [CHUNK_W-1:0] mem         [logic    [31:0]];
-  burst_addr_t               wr_pending  [    $];
+  logic        [CHUNK_W-1:0] mem          [logic    [31:0]];
+  burst_addr_t               wr_pending   [    $];
 
-  int                        rule_count  [string];
+  int                        rule_count   [string];
   bit                        started;
   real                       now;
   logic                      rd_next;
   logic        [CHUNK_W-1:0] rd_burst;
+  dmi_t                      rd_burst_dmi;
+  logic                      echo_next;
+  logic        [        5:0] echo_value;
 
   // reporting
 
@@ -183,8 +255,9 @@ module lpddr4_dev
     if (t_earlier <= NEVER) return;
 
     // pairs that straddle the MR4 read that turned derating on, spaced within two cycles of the derated value
-    if (rule inside {"rcd", "rp_pb", "rp_ab", "ras", "rc", "rrd"} && derated(rank) &&
-        t_earlier < t_derate_on[rank] && now - t_earlier < need + 2.0 * tck_ns + EPS) begin
+    if (rule inside {"rcd", "rp_pb", "rp_ab", "ras", "rc", "rrd"} && derated(
+            rank
+        ) && t_earlier < t_derate_on[rank] && now - t_earlier < need + 2.0 * tck_ns + EPS) begin
       derate_edges++;
     end
     if (now - t_earlier + EPS < need) begin
@@ -267,6 +340,52 @@ module lpddr4_dev
     return address inside {1, 2, 3, 11, 12, 14, 22};
   endfunction
 
+  // training timing: a rule needs the larger of its ns and its dram clocks, and 0 and 0 turn it off
+  function automatic void set_train_timing(string rule, real limit_ns, int limit_nck);
+    train_ns[rule]  = limit_ns;
+    train_nck[rule] = limit_nck;
+  endfunction
+
+  function automatic void default_train_timing(string rule, real limit_ns, int limit_nck);
+    if (!train_ns.exists(rule)) set_train_timing(rule, limit_ns, limit_nck);
+  endfunction
+
+  function automatic real train_limit(string rule);
+    real by_clock;
+    by_clock = real'(train_nck[rule]) * tck_dram;
+    return by_clock > train_ns[rule] ? by_clock : train_ns[rule];
+  endfunction
+
+  function automatic void train_spacing(string rule, int rank, string earlier, real t_earlier,
+                                        string later);
+    real need;
+    if (t_earlier <= NEVER) return;
+    need = rule inside {"rfc_ab", "rp_ab", "mrw", "mrr", "xsr"} ? 0.0 : train_limit(rule);
+    case (rule)
+      "rfc_ab": need = ns(int'(tim.rfc_ab));
+      "rp_ab": need = derated_ns(int'(tim.rp_ab), int'(tim.d_rp), rank);
+      "mrw": need = ns(int'(tim.mrw));
+      "mrr": need = ns(int'(tim.mrr));
+      "xsr": need = ns(int'(tim.xsr));
+      default: ;
+    endcase
+    if (now - t_earlier + EPS < need) begin
+      violation(rule, rank, -1, $sformatf(
+                "%s at %0.3f ns is %0.3f ns after %s at %0.3f ns, needs %0.3f ns",
+                later,
+                now,
+                now - t_earlier,
+                earlier,
+                t_earlier,
+                need
+                ));
+    end
+  endfunction
+
+  function automatic logic [15:0] osc_value(int rank, int die);
+    return osc_count[rank][die];
+  endfunction
+
   // reset
 
   function automatic void reset_state();
@@ -318,6 +437,32 @@ module lpddr4_dev
       rate_next[r] = -1;
       t_rate_next[r] = now;
       fsp_switches[r] = 0;
+      cbt_on[r] = 1'b0;
+      cbt_signal[r] = 1'b0;
+      wl_on[r] = 1'b0;
+      t_mrw_only[r] = NEVER;
+      t_cbt_enter[r] = NEVER;
+      t_cbt_exit[r] = NEVER;
+      t_cbt_off[r] = NEVER;
+      t_cbt_pat[r] = NEVER;
+      t_wl_on[r] = NEVER;
+      t_wl_off[r] = NEVER;
+      t_wl_pulse[r] = NEVER;
+      t_mpc_train[r] = NEVER;
+      t_wr_fifo[r] = NEVER;
+      osc_running[r] = 1'b0;
+      t_osc_start[r] = NEVER;
+      t_osc_end[r] = NEVER;
+      osc_run_ns[r] = 0.0;
+      osc_count[r][0] = '0;
+      osc_count[r][1] = '0;
+      fifo_wr_ptr[r] = 0;
+      fifo_rd_ptr[r] = 0;
+      fifo_fill[r] = 0;
+      for (int k = 0; k < FIFO_LEN; k++) begin
+        fifo_data[r][k] = '0;
+        fifo_dmi[r][k]  = '0;
+      end
       for (int a = 0; a < MR_COUNT; a++) begin
         mr_common[r][a] = '0;
         mr_set[r][0][a] = '0;
@@ -380,7 +525,7 @@ module lpddr4_dev
     real progress;
     real remaining;
     if (rate_scale(rate_next[rank]) < rate_scale(rate_acct[rank])) begin
-      progress = debt[rank] - $floor(debt[rank]);
+      progress  = debt[rank] - $floor(debt[rank]);
       remaining = (1.0 - progress) * rate_scale(rate_acct[rank]) / rate_scale(rate_next[rank]);
       if (remaining > 1.0) debt[rank] = $floor(debt[rank]);
       else debt[rank] = $floor(debt[rank]) + 1.0 - remaining;
@@ -550,8 +695,21 @@ module lpddr4_dev
 
   function automatic void do_mrw(int r);
     logic [7:0] old;
+    if (int'(ma) == MR_WL) begin
+      if (wl_on[r] && !op[7]) begin
+        train_spacing("wl_exit", r, "WL_PULSE", t_wl_pulse[r], "MRW leaving write leveling");
+        t_wl_off[r] = now;
+      end
+      if (!wl_on[r] && op[7]) t_wl_on[r] = now;
+      wl_on[r] = op[7];
+    end
     if (int'(ma) == MR_FSP) begin
       old = mr_common[r][MR_FSP];
+      if (cbt_on[r] && !op[0]) begin
+        train_spacing("cbt_exit", r, "CBT_EXIT", t_cbt_exit[r], "MRW leaving CBT");
+        t_cbt_off[r] = now;
+      end
+      cbt_on[r] = op[0];
       mr_common[r][MR_FSP] = op;
       if (old[7] != op[7]) fsp_switches[r]++;
     end else if (fsp_dependent(int'(ma))) begin
@@ -561,6 +719,7 @@ module lpddr4_dev
     end
     t_mrw[r] = now;
     c_mrw[r] = CMD_MRW;
+    t_mrw_only[r] = now;
   endfunction
 
   function automatic void do_mrr(int r);
@@ -574,6 +733,14 @@ module lpddr4_dev
       rate_now[r] = rate_seen[r];
       rate_next[r] = rate_seen[r];
       t_rate_next[r] = now + ns(int'(tim.rddata_en) + int'(tim.rdlat) + 4);
+    end else if (int'(ma) == MR_OSC_LO || int'(ma) == MR_OSC_HI) begin
+      if (osc_running[r]) begin
+        violation("osc_state", r, -1, $sformatf(
+                  "%s of MR%0d while the oscillator runs", at_now(CMD_MRR), ma));
+      end
+      train_spacing("osco", r, "oscillator stop", t_osc_end[r], $sformatf("MRR of MR%0d", ma));
+      die0 = int'(ma) == MR_OSC_LO ? osc_count[r][0][7:0] : osc_count[r][0][15:8];
+      die1 = int'(ma) == MR_OSC_LO ? osc_count[r][1][7:0] : osc_count[r][1][15:8];
     end else begin
       die0 = mr_value(r, int'(mr_common[r][MR_FSP][6]), int'(ma));
       die1 = die0;
@@ -599,11 +766,174 @@ module lpddr4_dev
       end
       zq_started[r] = 1'b0;
       t_zq_latch[r] = now;
+    end else if (op inside {MPC_RD_FIFO, MPC_RD_DQCAL, MPC_WR_FIFO, MPC_OSC_START, MPC_OSC_STOP})
+        begin
+      do_mpc_train(r);
     end else begin
       violation("bad_command", r, -1, $sformatf("MPC at %0.3f ns with operand 0x%02h", now, op));
     end
     t_mrw[r] = now;
     c_mrw[r] = CMD_MPC;
+  endfunction
+
+  // read dq calibration: beat i carries bit i of {MR40, MR32} on every dq, inverted per dq by MR15 (lane
+  // 0) and MR20 (lane 1), and the bit itself on dmi
+  function automatic void dqcal_burst(int r);
+    logic [15:0] pattern;
+    logic [ 7:0] invert;
+    pattern = {mr_common[r][MR_PAT_B], mr_common[r][MR_PAT_A]};
+    for (int i = 0; i < BURST_BEATS; i++) begin
+      for (int l = 0; l < 2; l++) begin
+        invert = l == 0 ? mr_common[r][MR_INV_LO] : mr_common[r][MR_INV_HI];
+        rd_burst[8*(2*i+l)+:8] = {8{pattern[i]}} ^ invert;
+        rd_burst_dmi[2*i+l] = pattern[i];
+      end
+    end
+  endfunction
+
+  function automatic void osc_stop(int r, real t_end);
+    real run_fs;
+    longint unsigned count;
+    run_fs = (t_end - t_osc_start[r]) * 1.0e6;
+    for (int d = 0; d < 2; d++) begin
+      if ($isunknown(dqs2dq_fs[r][d]) || dqs2dq_fs[r][d] == '0) begin
+        osc_count[r][d] = 16'hffff;
+      end else begin
+        count = longint'($floor(run_fs / (2.0 * real'(dqs2dq_fs[r][d]))));
+        osc_count[r][d] = count > 64'hffff ? 16'hffff : 16'(count);
+      end
+    end
+    osc_running[r] = 1'b0;
+    t_osc_end[r]   = t_end;
+  endfunction
+
+  function automatic void do_mpc_train(int r);
+    string later;
+    later = $sformatf("MPC 0x%02h", op);
+    if (op inside {MPC_RD_FIFO, MPC_RD_DQCAL, MPC_WR_FIFO}) begin
+      train_spacing("mpc", r, "training MPC", t_mpc_train[r], later);
+      t_mpc_train[r] = now;
+    end
+    case (op)
+      MPC_RD_DQCAL: begin
+        rd_next = 1'b1;
+        dqcal_burst(r);
+      end
+      MPC_WR_FIFO: begin
+        wr_pending.push_back('{rank: 8'(r), bank: FIFO_BANK, row: '0, col: '0});
+        t_wr_fifo[r] = now;
+      end
+      MPC_RD_FIFO: begin
+        train_spacing("wr_rd_fifo", r, "MPC WR FIFO", t_wr_fifo[r], later);
+        if (fifo_fill[r] == 0)
+          violation("fifo_state", r, -1, $sformatf("%s with the write FIFO empty", later));
+        rd_next = 1'b1;
+        rd_burst = fifo_data[r][fifo_rd_ptr[r]];
+        rd_burst_dmi = fifo_dmi[r][fifo_rd_ptr[r]];
+        fifo_rd_ptr[r] = (fifo_rd_ptr[r] + 1) % FIFO_LEN;
+      end
+      MPC_OSC_START: begin
+        if (osc_running[r])
+          violation("osc_state", r, -1, $sformatf(
+                    "%s at %0.3f ns while the oscillator runs", later, now));
+        osc_running[r] = 1'b1;
+        t_osc_start[r] = now;
+        osc_run_ns[r]  = real'(mr_common[r][MR_OSC_RUN]) * 16.0 * tck_dram;
+      end
+      default: begin
+        if (!osc_running[r])
+          violation("osc_state", r, -1, $sformatf(
+                    "%s at %0.3f ns with no oscillator running", later, now));
+        else osc_stop(r, now);
+      end
+    endcase
+  endfunction
+
+  // training state and timing of a dram command
+  function automatic void training_rules(int r, logic [3:0] c);
+    bit train_cmd;
+    if (cbt_signal[r] || (cbt_on[r] && c != CMD_MRW)) begin
+      violation("cbt_state", r, -1, $sformatf("%s while in command bus training", at_now(c)));
+    end
+    if (wl_on[r] && c != CMD_MRW) begin
+      violation("wl_state", r, -1, $sformatf("%s while in write leveling", at_now(c)));
+    end
+    train_cmd = (c == CMD_MPC && op inside {MPC_RD_FIFO, MPC_RD_DQCAL, MPC_WR_FIFO, MPC_OSC_START,
+                                            MPC_OSC_STOP}) ||
+        (c == CMD_MRR && int'(ma) inside {MR_OSC_LO, MR_OSC_HI});
+    if (train_cmd) train_spacing("mrd", r, "MRW", t_mrw_only[r], at_now(c));
+    if (c != CMD_MRW || int'(ma) != MR_FSP) begin
+      train_spacing("cbt_off", r, "MRW leaving CBT", t_cbt_off[r], at_now(c));
+    end
+    if (c != CMD_MRW || int'(ma) != MR_WL) begin
+      train_spacing("wl_off", r, "MRW leaving write leveling", t_wl_off[r], at_now(c));
+    end
+  endfunction
+
+  function automatic void do_primitive();
+    string name;
+    if ($isunknown({prim, cs})) begin
+      violation("unknown_field", 0, -1, $sformatf("primitive fields unknown at %0.3f ns", now));
+      return;
+    end
+    name = $sformatf("primitive %0d", prim);
+    if (!$onehot(
+            cs
+        ) || !(prim inside {PRIM_CBT_ENTER, PRIM_CBT_PAT, PRIM_CBT_VREF, PRIM_CBT_EXIT,
+                            PRIM_WL_PULSE})) begin
+      violation("bad_command", 0, -1, $sformatf("%s with cs 'b%b at %0.3f ns", name, cs, now));
+      return;
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      if (!cs[r]) continue;
+      if (in_sr[r] || in_pd[r]) begin
+        violation(in_sr[r] ? "self_refresh" : "power_down", r, -1, $sformatf(
+                  "%s at %0.3f ns", name, now));
+      end
+      train_spacing("rfc_ab", r, "REFab", t_refab[r], name);
+      train_spacing("rp_ab", r, "PREab", t_preab[r], name);
+      train_spacing("mrr", r, "MRR", t_mrr[r], name);
+      train_spacing("xsr", r, "SRX", t_srx[r], name);
+      case (prim)
+        PRIM_CBT_ENTER: begin
+          if (!cbt_on[r] || cbt_signal[r])
+            violation("cbt_state", r, -1, $sformatf(
+                      "CBT_ENTER at %0.3f ns with MR13 OP[0] %0d", now, cbt_on[r]));
+          train_spacing("mrw", r, "MRW", t_mrw_only[r], name);
+          train_spacing("mrd", r, "MRW", t_mrw_only[r], name);
+          cbt_signal[r]  = 1'b1;
+          t_cbt_enter[r] = now;
+        end
+        PRIM_CBT_PAT, PRIM_CBT_VREF: begin
+          if (!cbt_signal[r])
+            violation("cbt_state", r, -1, $sformatf("%s outside command bus training", name));
+          train_spacing("cbt_entry", r, "CBT_ENTER", t_cbt_enter[r], name);
+          if (prim == PRIM_CBT_PAT) begin
+            train_spacing("cbt_pattern", r, "CBT_PAT", t_cbt_pat[r], name);
+            t_cbt_pat[r] = now;
+            echo_next = 1'b1;
+            echo_value = cbt_signal[r] ? op[5:0] : 6'd0;
+          end else if (cbt_signal[r]) begin
+            mr_set[r][mr_common[r][MR_FSP][6]][MR_VREF_CA] = {1'b0, op[6:0]};
+          end
+        end
+        PRIM_CBT_EXIT: begin
+          if (!cbt_signal[r])
+            violation("cbt_state", r, -1, $sformatf(
+                      "CBT_EXIT at %0.3f ns outside command bus training", now));
+          cbt_signal[r] = 1'b0;
+          t_cbt_exit[r] = now;
+        end
+        default: begin
+          if (!wl_on[r])
+            violation("wl_state", r, -1, $sformatf(
+                      "WL_PULSE at %0.3f ns outside write leveling", now));
+          train_spacing("wl_entry", r, "MRW entering write leveling", t_wl_on[r], name);
+          train_spacing("wl_pulse", r, "WL_PULSE", t_wl_pulse[r], name);
+          t_wl_pulse[r] = now;
+        end
+      endcase
+    end
   endfunction
 
   function automatic void command();
@@ -636,6 +966,7 @@ module lpddr4_dev
       if (!cs[r]) continue;
       if (!rank_state_ok(r, c)) continue;
       any_command_rules(r, c);
+      training_rules(r, c);
       case (c)
         CMD_ACT: do_act(r, b);
         CMD_RD, CMD_WR, CMD_MWR: do_cas(r, b, c);
@@ -686,6 +1017,13 @@ module lpddr4_dev
     end
   endfunction
 
+  function automatic void fifo_write(int r);
+    fifo_data[r][fifo_wr_ptr[r]] = wr_data;
+    fifo_dmi[r][fifo_wr_ptr[r]] = wr_mask;
+    fifo_wr_ptr[r] = (fifo_wr_ptr[r] + 1) % FIFO_LEN;
+    if (fifo_fill[r] < FIFO_LEN) fifo_fill[r]++;
+  endfunction
+
   function automatic void write_burst();
     burst_addr_t target;
     logic [CHUNK_W-1:0] data;
@@ -694,7 +1032,11 @@ module lpddr4_dev
       return;
     end
     target = wr_pending.pop_front();
-    data   = peek(int'(target.rank), int'(target.bank), target.row, target.col);
+    if (target.bank == FIFO_BANK) begin
+      fifo_write(int'(target.rank));
+      return;
+    end
+    data = peek(int'(target.rank), int'(target.bank), target.row, target.col);
     for (int i = 0; i < CHUNK_BYTES; i++) begin
       if (!wr_mask[i]) data[8*i+:8] = wr_data[8*i+:8];
     end
@@ -703,12 +1045,29 @@ module lpddr4_dev
 
   always @(posedge clk) begin
     now = $realtime / 1.0ns;
+    if (t_edge > 0.0 && now > t_edge) tck_dram = (now - t_edge) / real'(CK_PER_CLK);
+    t_edge = now;
     if (!started) begin
       started = 1'b1;
+      default_train_timing("mrd", 14.0, 10);
+      default_train_timing("mpc", 0.0, 8);
+      default_train_timing("wr_rd_fifo", 10.0, 16);
+      default_train_timing("osco", 40.0, 8);
+      default_train_timing("cbt_entry", 250.0, 0);
+      default_train_timing("cbt_exit", 10.0, 0);
+      default_train_timing("cbt_off", 14.0, 10);
+      default_train_timing("cbt_pattern", 0.0, 8);
+      default_train_timing("wl_entry", 0.0, 40);
+      default_train_timing("wl_pulse", 20.0, 0);
+      default_train_timing("wl_exit", 20.0, 0);
+      default_train_timing("wl_off", 14.0, 10);
       reset_state();
     end
-    rd_next  = 1'b0;
+    rd_next = 1'b0;
     rd_burst = '0;
+    rd_burst_dmi = '0;
+    echo_next = 1'b0;
+    echo_value = '0;
     if (dram_reset_n !== 1'b1) begin
       if (cmd_valid === 1'b1) begin
         violation("dram_reset", 0, -1, $sformatf(
@@ -717,7 +1076,12 @@ module lpddr4_dev
       reset_state();
     end else begin
       refresh_time();
+      for (int r = 0; r < RANKS; r++) begin
+        if (osc_running[r] && osc_run_ns[r] > 0.0 && now >= t_osc_start[r] + osc_run_ns[r])
+          osc_stop(r, t_osc_start[r] + osc_run_ns[r]);
+      end
       if (wr_valid) write_burst();
+      if (prim_valid === 1'b1) do_primitive();
       if ($isunknown(cmd_valid)) begin
         violation("unknown_field", 0, -1, $sformatf("phy_cmd_valid unknown at %0.3f ns", now));
       end else if (cmd_valid) begin
@@ -725,13 +1089,20 @@ module lpddr4_dev
       end
     end
     rd_valid <= rd_next;
-    rd_data  <= rd_burst;
+    rd_data <= rd_burst;
+    rd_dmi <= rd_burst_dmi;
+    echo_valid <= echo_next;
+    echo <= echo_value;
   end
 
   always_comb begin
     for (int r = 0; r < RANKS; r++) begin
       fsp_op[r] = mr_common[r][MR_FSP][7];
       fsp_wr[r] = mr_common[r][MR_FSP][6];
+      cbt_mode[r] = cbt_on[r];
+      wl_mode[r] = wl_on[r];
+      vref_ca[r] = mr_set[r][cbt_on[r] ? mr_common[r][MR_FSP][6] : mr_common[r][MR_FSP][7]][MR_VREF_CA];
+      vref_dq[r] = mr_set[r][mr_common[r][MR_FSP][7]][MR_VREF_DQ];
     end
   end
 
