@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# runs dv/tests/list.txt (top level), dv/unit/list.txt (unit benches) and dv/trn_tb/list.txt (training unit) in parallel
+# runs dv/tests/list.txt (top level), dv/unit/list.txt (unit benches), dv/trn_tb/list.txt (training unit) and
+# dv/sys_tb/list.txt (controller with training unit) in parallel
 set -u
 build=${BUILD:-build}
 jobs=${JOBS:-4}
@@ -15,9 +16,12 @@ if [ -f dv/tests/list.txt ]; then
     echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
   done
 fi
-# unit rows and training-unit rows: name filelist top seed [plusargs]
-for list in dv/unit/list.txt dv/trn_tb/list.txt; do
-  [ -f "$list" ] || continue
+# unit, training-unit and system rows: name filelist top seed [plusargs]
+for list in dv/unit/list.txt dv/trn_tb/list.txt dv/sys_tb/list.txt; do
+  if [ ! -f "$list" ]; then
+    echo "missing test list $list"
+    exit 1
+  fi
   grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name flist top seed args; do
     echo "$name $seed $flist $top ${args:-}" >> "$rows"
   done
