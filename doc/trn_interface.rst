@@ -544,6 +544,9 @@ SRX of a rank. Requests that arrive while a round is pending or running are merg
 
 A round runs in one window with the tracking deadline, on the present ranks that are awake, on both channels:
 
+#. In the first round after a reset of the unit only, MPC OSC_STOP (0x4D) to those ranks, because a reset
+   inside a round can leave the DRAM's oscillator running. A stop of an oscillator that is not running does
+   nothing.
 #. MPC OSC_START (0x4B) with ``phy_cs`` = those ranks, and a wait of ``OSC_RUN`` cycles.
 #. Without ``OSC_TIMER``, MPC OSC_STOP (0x4D) to the same ranks.
 #. A wait of ``T_OSCO``, then MRR MR18 and MRR MR19 to each of those ranks.
