@@ -18,6 +18,7 @@ package fly_trn_pkg;
   localparam int CNT_W = 16;
   localparam int K_W = 16;
   localparam int K_FRAC = 12;
+  localparam int APPLIED_W = 16;
   localparam int DELTA_W = 12;
   localparam int VOTE_W = 8;
   localparam int CA_W = 6;
@@ -114,7 +115,9 @@ package fly_trn_pkg;
     F_NONE    = 4'd15
   } field_e;
 
+  // osc_applied: signed sum of the oscillator changes written to a lane's wr_dq codes
   typedef struct packed {
+    logic [LANES-1:0][APPLIED_W-1:0]              osc_applied;
     logic [LANES-1:0][K_W-1:0]                    k;
     logic [LANES-1:0][CNT_W-1:0]                  base;
     logic [CODE_W-1:0]                            vref_dq;
