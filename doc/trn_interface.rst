@@ -500,7 +500,9 @@ state advances by next = {1'b0, s[31:1]} ^ (s[0] ? 0xA300_0000 : 0). Each write 
 *w4*: ``phy_wrdata`` = {*w3*, *w2*, *w1*, *w0*} and ``phy_wrdata_mask`` = *w4*\ [15:0]. The state carries on
 from transfer to transfer within a point, and the RD FIFO data of each transfer must equal its WR FIFO data,
 DMI included. Eye mode, one group per channel. After the sweep, with a Vref sweep, MRW MR14 = the chosen
-Vref. The results are wr_dq of each bit and (with a Vref sweep) vref_dq.
+Vref. The results are wr_dq of each bit and (with a Vref sweep) vref_dq. The MR14 writes reach the DRAM's
+FSP-WR set while the DRAM works from its FSP-OP set, so software must leave FSP-WR equal to FSP-OP (MR13
+OP[6] and OP[7]) while the write eye runs with a Vref sweep.
 
 BASE: an oscillator round (see `Oscillator rounds`_) on the ranks under training whose counts are written
 as the base of each lane instead of being applied. k is not changed. A count of 0 or 0xFFFF is not written
