@@ -1,0 +1,263 @@
+module fly_trn_eye_sva
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+#(
+    parameter  int SWEEPS  = 4,
+    parameter  int CODES   = 256,
+    localparam int SWEEP_W = $clog2(SWEEPS + 1),
+    localparam int POINT_W = $clog2(CODES + 1)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // sequencer side
+  input logic                                start,
+  input logic                                abort,
+  input eye_mode_e                           mode,
+  input field_e                              field,
+  input field_e                              vref_field,
+  input logic      [  SP_W-1:0]              sp,
+  input logic      [RANK_W-1:0]              rank,
+  input logic      [NUM_CH-1:0]              chs,
+  input logic      [CODE_W-1:0]              code_step,
+  input logic      [CODE_W-1:0]              min_width,
+  input logic      [CODE_W-1:0]              edge_zeros,
+  input logic      [CODE_W-1:0]              edge_offset,
+  input logic                                pt_valid,
+  input logic      [CODE_W-1:0]              pt_code,
+  input logic      [CODE_W-1:0]              pt_vref,
+  input logic                                pt_sweep_last,
+  input logic                                pt_last,
+  input logic      [NUM_CH-1:0][CH_BITS-1:0] res_pass,
+  input logic                                done,
+
+  // code writes
+  input logic                   code_valid,
+  input logic                   code_ready,
+  input logic   [     CH_W-1:0] code_ch,
+  input field_e                 code_field,
+  input logic   [BIT_IDX_W-1:0] code_index,
+  input logic   [  VALUE_W-1:0] code_value,
+
+  // status
+  input logic [NUM_ERR-1:0]                         eye_err,
+  input logic [ NUM_CH-1:0][ LANES-1:0]             eye_err_lane,
+  input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] eye_width,
+  input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] eye_vref,
+  input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] vref_best,
+  input logic [ NUM_CH-1:0][CODE_W-1:0]             result,
+  input logic [ NUM_CH-1:0]                         result_ok
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // points of the step; a step past the sizes here, or with sweeps of unequal length, is not checked
+  logic [ SWEEPS-1:0][ CODES-1:0][NUM_CH-1:0][CH_BITS-1:0] pattern;
+  logic [  CODES-1:0][CODE_W-1:0]                          codes;
+  logic [ SWEEPS-1:0][CODE_W-1:0]                          vrefs;
+  logic [SWEEP_W-1:0]                                      sweep_at;
+  logic [POINT_W-1:0]                                      point_at;
+  logic [POINT_W-1:0]                                      points;
+  logic                                                    fits;
+  logic                                                    recording;
+  logic                                                    closed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      recording <= 1'b0;
+      closed    <= 1'b0;
+    end else if (start) begin
+      recording <= 1'b1;
+      closed    <= 1'b0;
+      fits      <= 1'b1;
+      sweep_at  <= '0;
+      point_at  <= '0;
+      points    <= '0;
+      pattern   <= '0;
+    end else if (pt_valid && recording) begin
+      if ((int'(sweep_at) < SWEEPS) && (int'(point_at) < CODES)) begin
+        pattern[sweep_at][point_at] <= res_pass;
+        vrefs[sweep_at]             <= pt_vref;
+        if (sweep_at == '0) codes[point_at] <= pt_code;
+      end else begin
+        fits <= 1'b0;
+      end
+      if (pt_sweep_last || pt_last) begin
+        if ((sweep_at != '0) && (point_at + 1'b1 != points)) fits <= 1'b0;
+        points   <= point_at + 1'b1;
+        point_at <= '0;
+        sweep_at <= sweep_at + 1'b1;
+      end else begin
+        point_at <= point_at + 1'b1;
+      end
+      if (pt_last) begin
+        recording <= 1'b0;
+        closed    <= 1'b1;
+      end
+    end else if (done) begin
+      closed <= 1'b0;
+    end
+  end
+
+  // the reference sees the points once, in the cycle after the last one
+  logic                                                    close_now;
+  logic [ SWEEPS-1:0][ CODES-1:0][NUM_CH-1:0][CH_BITS-1:0] frozen_pattern;
+  logic [  CODES-1:0][CODE_W-1:0]                          frozen_codes;
+  logic [ SWEEPS-1:0][CODE_W-1:0]                          frozen_vrefs;
+  logic [SWEEP_W-1:0]                                      frozen_sweeps;
+  logic [POINT_W-1:0]                                      frozen_points;
+
+  always_ff @(posedge clk) begin
+    close_now <= rst_n && pt_valid && pt_last && recording && !abort && !start;
+    if (close_now) begin
+      frozen_pattern <= pattern;
+      frozen_codes   <= codes;
+      frozen_vrefs   <= vrefs;
+      frozen_sweeps  <= sweep_at;
+      frozen_points  <= points;
+    end
+  end
+
+  logic [NUM_CH-1:0][CH_BITS-1:0]             bit_write;
+  logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] bit_value;
+  logic [NUM_CH-1:0][  LANES-1:0]             lane_write;
+  logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] lane_value;
+  logic [NUM_CH-1:0][  LANES-1:0]             vref_write;
+  logic [NUM_CH-1:0][  LANES-1:0]             err_lane;
+  logic                                       err_eye;
+  logic                                       err_edge;
+  logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] width_shown;
+  logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] vref_shown;
+  logic [NUM_CH-1:0]                          ref_result_ok;
+  logic [NUM_CH-1:0][ CODE_W-1:0]             ref_result;
+
+  fly_trn_eye_ref #(
+      .SWEEPS(SWEEPS),
+      .CODES (CODES)
+  ) u_ref (
+    .mode       (mode),
+    .field      (field),
+    .vref_field (vref_field),
+    .chs        (chs),
+    .code_step  (code_step),
+    .min_width  (min_width),
+    .edge_zeros (edge_zeros),
+    .edge_offset(edge_offset),
+    .sweeps     (frozen_sweeps),
+    .points     (frozen_points),
+    .code       (frozen_codes),
+    .vref       (frozen_vrefs),
+    .pass       (frozen_pattern),
+    .bit_write  (bit_write),
+    .bit_value  (bit_value),
+    .lane_write (lane_write),
+    .lane_value (lane_value),
+    .vref_write (vref_write),
+    .err_lane   (err_lane),
+    .err_eye    (err_eye),
+    .err_edge   (err_edge),
+    .width_shown(width_shown),
+    .vref_shown (vref_shown),
+    .result_ok  (ref_result_ok),
+    .result_code(ref_result)
+  );
+
+  // writes seen so far
+  logic                           write;
+  logic                           checking;
+  logic                           is_bit;
+  logic                           is_lane;
+  logic                           is_vref;
+  logic [LANE_W-1:0]              lane;
+  logic [CODE_W-1:0]              value;
+  logic [NUM_CH-1:0][CH_BITS-1:0] seen_bit;
+  logic [NUM_CH-1:0][  LANES-1:0] seen_lane;
+  logic [NUM_CH-1:0][  LANES-1:0] seen_vref;
+  logic                           write_ok;
+  logic                           status_ok;
+
+  assign write = code_valid && code_ready;
+  assign checking = closed && fits && !close_now;
+  assign lane = code_index[LANE_W-1:0];
+  assign value = code_value[CODE_W-1:0];
+  assign is_bit = (mode == MODE_EYE) && (code_field == field);
+  assign is_lane  = (mode == MODE_EDGE) ? (code_field == field)
+                                        : (field == F_RD_DQ) && (code_field == F_RD_DQS);
+  assign is_vref = (mode == MODE_EYE) && (vref_field != F_NONE) && (code_field == vref_field);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      seen_bit  <= '0;
+      seen_lane <= '0;
+      seen_vref <= '0;
+    end else if (write) begin
+      if (is_bit) seen_bit[code_ch][code_index] <= 1'b1;
+      if (is_lane) seen_lane[code_ch][lane] <= 1'b1;
+      if (is_vref) seen_vref[code_ch][lane] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    write_ok = (code_value[VALUE_W-1:CODE_W] == '0) && (is_bit || is_lane || is_vref);
+    if (is_bit) begin
+      write_ok &= (int'(code_index) < CH_BITS) && bit_write[code_ch][code_index]
+          && !seen_bit[code_ch][code_index] && (value == bit_value[code_ch][code_index]);
+    end
+    if (is_lane) begin
+      write_ok &= (int'(code_index) < LANES) && lane_write[code_ch][lane]
+          && !seen_lane[code_ch][lane] && (value == lane_value[code_ch][lane]);
+    end
+    if (is_vref) begin
+      write_ok &= (int'(code_index) < LANES) && vref_write[code_ch][lane]
+          && !seen_vref[code_ch][lane] && (value == vref_shown[code_ch][lane]);
+    end
+  end
+
+  // width and vref of the last eye step, which an edge step leaves in place
+  logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] held_width;
+  logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] held_vref;
+  logic                                     held_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_width <= '0;
+      held_vref  <= '0;
+      held_known <= 1'b1;
+    end else if (done && (mode == MODE_EYE)) begin
+      held_width <= width_shown;
+      held_vref  <= vref_shown;
+      held_known <= checking;
+    end
+  end
+
+  logic [NUM_ERR-1:0] err_expected;
+  logic               shown_ok;
+  logic               result_match;
+
+  always_comb begin
+    err_expected           = '0;
+    err_expected[ERR_EYE]  = err_eye;
+    err_expected[ERR_EDGE] = err_edge;
+    if (mode == MODE_EYE) begin
+      shown_ok = (eye_width == width_shown) && (eye_vref == vref_shown);
+    end else begin
+      shown_ok = !held_known || ((eye_width == held_width) && (eye_vref == held_vref));
+    end
+    result_match = result_ok == ref_result_ok;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ref_result_ok[c] && (result[c] != ref_result[c])) result_match = 1'b0;
+    end
+    status_ok = (seen_bit == bit_write) && (seen_lane == lane_write) && (seen_vref == vref_write)
+        && (eye_err == err_expected) && (eye_err_lane == err_lane) && shown_ok
+        && (vref_best == vref_shown) && result_match;
+  end
+
+  a_write_ref :
+  assert property (write && checking |-> write_ok);
+  a_done_ref :
+  assert property (done && checking |-> status_ok);
+
+endmodule

@@ -1,0 +1,148 @@
+module fly_trn_eye_chk
+  import fly_pkg::*;
+  import fly_trn_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // sequencer side
+  input logic                   start,
+  input logic                   abort,
+  input eye_mode_e              mode,
+  input field_e                 field,
+  input field_e                 vref_field,
+  input logic      [  SP_W-1:0] sp,
+  input logic      [RANK_W-1:0] rank,
+  input logic      [NUM_CH-1:0] chs,
+  input logic      [CODE_W-1:0] code_step,
+  input logic      [CODE_W-1:0] min_width,
+  input logic      [CODE_W-1:0] edge_zeros,
+  input logic      [CODE_W-1:0] edge_offset,
+  input logic                   pt_valid,
+  input logic                   pt_last,
+  input logic                   busy,
+  input logic                   done,
+
+  // results held from one done to the next
+  input logic [NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] vref_best,
+  input logic [NUM_CH-1:0][CODE_W-1:0]             result,
+  input logic [NUM_CH-1:0]                         result_ok,
+
+  // code writes
+  input logic                   code_valid,
+  input logic                   code_ready,
+  input logic   [     SP_W-1:0] code_sp,
+  input logic   [     CH_W-1:0] code_ch,
+  input logic   [   RANK_W-1:0] code_rank,
+  input field_e                 code_field,
+  input logic   [BIT_IDX_W-1:0] code_index,
+  input logic                   code_delta,
+  input logic   [  VALUE_W-1:0] code_value
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // step phases seen at the ports
+  logic sweeping;
+  logic swept;
+  logic aborted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping <= 1'b0;
+      swept    <= 1'b0;
+      aborted  <= 1'b0;
+    end else if (abort) begin
+      sweeping <= 1'b0;
+      swept    <= 1'b0;
+      aborted  <= 1'b1;
+    end else if (start) begin
+      sweeping <= 1'b1;
+      swept    <= 1'b0;
+      aborted  <= 1'b0;
+    end else if (pt_valid && pt_last) begin
+      sweeping <= 1'b0;
+      swept    <= 1'b1;
+    end else if (done) begin
+      swept <= 1'b0;
+    end
+  end
+
+  // sequencer contract
+  a_start_idle :
+  assert property (start |-> !busy);
+  a_point_in_step :
+  assert property (pt_valid |-> sweeping && !start && !abort);
+  a_point_gap :
+  assert property (pt_valid |=> !pt_valid);
+  a_setup_held :
+  assert property (busy && !abort |-> $stable(
+      {mode, field, vref_field, sp, rank, chs, code_step, min_width, edge_zeros, edge_offset}
+  ));
+
+  // write handshake
+  a_valid_held :
+  assert property (code_valid && !code_ready |=> abort || code_valid);
+  a_write_stable :
+  assert property (code_valid && !code_ready |=> abort || $stable(
+      {code_sp, code_ch, code_rank, code_field, code_index, code_delta, code_value}
+  ));
+  a_write_after_last :
+  assert property (code_valid |-> swept && busy);
+  a_write_step :
+  assert property (code_valid |-> !code_delta && (code_sp == sp) && (code_rank == rank)
+      && chs[code_ch]);
+  a_no_write_aborted :
+  assert property (code_valid |-> !abort && !aborted);
+
+  // busy and done
+  a_done_busy :
+  assert property (done |-> busy && swept && !aborted);
+  a_done_pulse :
+  assert property (done |=> !done);
+  a_busy_rise :
+  assert property ($rose(busy) |-> $past(start));
+  a_busy_fall :
+  assert property ($fell(busy) |-> $past(done) || $past(abort));
+  a_results_held :
+  assert property (!done |-> $stable({vref_best, result, result_ok}));
+  a_abort_idle :
+  assert property (abort |=> !busy);
+
+endmodule
+
+bind fly_trn_eye fly_trn_eye_chk u_chk (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .start      (eye.start),
+  .abort      (eye.abort),
+  .mode       (eye.mode),
+  .field      (eye.field),
+  .vref_field (eye.vref_field),
+  .sp         (eye.sp),
+  .rank       (eye.rank),
+  .chs        (eye.chs),
+  .code_step  (eye.code_step),
+  .min_width  (eye.min_width),
+  .edge_zeros (eye.edge_zeros),
+  .edge_offset(eye.edge_offset),
+  .pt_valid   (eye.pt_valid),
+  .pt_last    (eye.pt_last),
+  .busy       (eye.busy),
+  .done       (eye.done),
+  .vref_best  (eye.vref_best),
+  .result     (eye.result),
+  .result_ok  (eye.result_ok),
+  .code_valid (code.valid),
+  .code_ready (code.ready),
+  .code_sp    (code.sp),
+  .code_ch    (code.ch),
+  .code_rank  (code.rank),
+  .code_field (code.field),
+  .code_index (code.index),
+  .code_delta (code.delta),
+  .code_value (code.value)
+);
