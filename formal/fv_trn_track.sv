@@ -35,19 +35,21 @@ module fv_trn_track
   input logic [NUM_CH-1:0][  MA_W-1:0] mrr_ma,
   input logic [NUM_CH-1:0][      15:0] mrr_data,
 
-  // controller commands and reads in flight
+  // controller commands, reads in flight and the bus owner
   input logic [NUM_CH-1:0]                mc_cmd_valid,
   input cmd_e [NUM_CH-1:0]                mc_cmd,
   input logic [NUM_CH-1:0][NUM_RANKS-1:0] mc_cs,
   input logic [NUM_CH-1:0]                rd_cmd,
   input logic [NUM_CH-1:0]                rd_inflight,
+  input logic                             owner,
 
   // store model side
   input logic                                                   model_ready,
   input logic                                                   model_clamped,
   input logic [  SP_W-1:0]                                      model_sp,
   input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CNT_W-1:0] model_base,
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] model_k
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] model_k,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][APPLIED_W-1:0] model_applied
 );
 
   logic past_valid = 1'b0;
@@ -98,6 +100,7 @@ module fv_trn_track
   assign u_mon_if.mc_cs        = mc_cs;
   assign u_mon_if.rd_cmd       = rd_cmd;
   assign u_mon_if.rd_inflight  = rd_inflight;
+  assign u_mon_if.owner        = owner;
 
   fly_trn_track u_track (
     .clk           (clk),
@@ -191,6 +194,7 @@ module fv_trn_track
         for (int r = 0; r < NUM_RANKS; r++) begin
           u_codes_if.active[c][r].base   = model_base[c][r];
           u_codes_if.active[c][r].k      = model_k[c][r];
+          u_codes_if.active[c][r].osc_applied = model_applied[c][r];
           u_codes_if.active[c][r].rd_dqs = rd_dqs_q[c][r];
           u_codes_if.active[c][r].gate   = gate_q[c][r];
         end
@@ -244,11 +248,36 @@ module fv_trn_track
     end
   end
 
+  // a read-step window runs from rd_go while the unit owns the bus, until its done or the owner falls
+  logic rd_window_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !owner) begin
+      rd_window_q <= 1'b0;
+    end else if (rd_go) begin
+      rd_window_q <= 1'b1;
+    end else if (u_trk_if.rd_done) begin
+      rd_window_q <= 1'b0;
+    end
+  end
+
+  // exactly one done for a window that runs to its end, and none for a cut one. The second assertion
+  // is the invariant that lets induction prove the first.
+  always_comb begin
+    if (rst_n && u_trk_if.rd_done) begin
+      assert (rd_window_q);
+    end
+    if (rst_n && u_track.u_vote.flush_active_q) begin
+      assert (rd_window_q);
+    end
+  end
+
   // the codes do move, so the proof is not vacuous
   always_comb begin
     if (checked_q1 && rst_n) begin
       cover (rd_dqs != rd_dqs_q1);
       cover (gate != gate_q1);
+      cover (u_trk_if.rd_done);
     end
   end
 

@@ -190,6 +190,7 @@ module fly_trn_mux
   end
 
   assign own.owner     = owner_q;
+  assign mon.owner     = owner_q;
   assign own.mc_rest   = mc_rest;
   assign own.unit_rest = unit_rest;
 

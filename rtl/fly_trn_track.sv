@@ -27,8 +27,9 @@ module fly_trn_track
   logic [    NUM_CH-1:0][   RANK_W-1:0]                       mrr_rank;
   logic [    NUM_CH-1:0][     MA_W-1:0]                       mrr_ma;
   logic [    NUM_CH-1:0][         15:0]                       mrr_data;
-  logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CNT_W-1:0] die_base;
-  logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] die_k;
+  logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][    CNT_W-1:0]     die_base;
+  logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][      K_W-1:0]     die_k;
+  logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][APPLIED_W-1:0]     die_applied;
   logic [    NUM_CH-1:0][NUM_RANKS-1:0]                       sr;
   logic                                                       srx;
 
@@ -73,8 +74,9 @@ module fly_trn_track
     assign mrr_ma[c]    = res[c].mrr_ma;
     assign mrr_data[c]  = res[c].mrr_data;
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-      assign die_base[c][r] = codes.active[c][r].base;
-      assign die_k[c][r]    = codes.active[c][r].k;
+      assign die_base[c][r]    = codes.active[c][r].base;
+      assign die_k[c][r]       = codes.active[c][r].k;
+      assign die_applied[c][r] = codes.active[c][r].osc_applied;
     end
   end
 
@@ -146,6 +148,7 @@ module fly_trn_track
     .mrr_data  (mrr_data),
     .base      (die_base),
     .k         (die_k),
+    .applied   (die_applied),
     .wr_valid  (round_wr_valid),
     .wr_ready  (code.ready),
     .wr_ch     (round_ch),
@@ -186,6 +189,7 @@ module fly_trn_track
     .vote_rank     (phy_vote_rank),
     .rd_inflight   (mon.rd_inflight),
     .rd_cmd        (mon.rd_cmd),
+    .owner         (mon.owner),
     .req           (trk.rd_req),
     .go            (trk.rd_go),
     .done          (trk.rd_done),

@@ -23,6 +23,7 @@ module fly_trn_track_chk
   input logic [NUM_CH-1:0][NUM_RANKS-1:0] sr,
   input logic                             round_active,
   input logic                             flush_active,
+  input logic                             owner,
 
   // code writes
   input logic                   code_valid,
@@ -43,6 +44,7 @@ module fly_trn_track_chk
   input logic [ STEP_W-1:0]                    step_sel,
   input logic [  STEPS-1:0][              1:0] pend_next,
   input logic [  STEPS-1:0]                    step_en,
+  input logic [  STEPS-1:0]                    step_due,
   input logic [  STEPS-1:0][       VOTE_W-1:0] vote,
   input logic [  STEPS-1:0][GAP_TIMEOUT_W-1:0] age,
   input logic [TIMER_W-1:0]                    timer
@@ -64,6 +66,10 @@ module fly_trn_track_chk
   logic               flush_active_q;
   logic [   CH_W-1:0] step_ch_q;
   logic               step_gone_q;
+  logic               owner_q;
+  logic               due_q;
+  logic [  STEPS-1:0][VOTE_W-1:0] vote_q;
+  logic [  STEPS-1:0]             hold_q;
 
   assign round_write = code_valid && (code_field == F_BASE || code_field == F_WR_DQ);
   assign step_write  = code_valid && (code_field == F_RD_DQS || code_field == F_GATE);
@@ -77,6 +83,10 @@ module fly_trn_track_chk
     flush_active_q <= flush_active;
     step_ch_q      <= code_ch;
     step_gone_q    <= !step_kept;
+    owner_q        <= owner;
+    due_q          <= |step_due;
+    vote_q         <= vote;
+    hold_q         <= {STEPS{rst_n && owner && !step_clear}} & step_en;
   end
 
   always_ff @(posedge clk) begin
@@ -95,7 +105,11 @@ module fly_trn_track_chk
   a_osc_req_held :
   assert property (osc_req && !osc_go && mc_rst_n && osc_en |=> osc_req);
   a_rd_req_held :
-  assert property (rd_req && !rd_go && !step_clear |=> rd_req);
+  assert property (step_due != '0 && !rd_go && !step_clear && !flush_active |=> rd_req);
+  a_rd_req_due :
+  assert property (rd_req |-> due_q);
+  a_rd_req_window :
+  assert property (flush_active |-> !rd_req);
   a_mc_reset_quiet :
   assert property (!mc_rst_n |=> !osc_req && !rd_req && sr == '0);
   a_osc_req_enabled :
@@ -105,7 +119,9 @@ module fly_trn_track_chk
   a_osc_done_round :
   assert property (osc_done |-> round_active_q && !round_active);
   a_rd_done_window :
-  assert property (rd_done |-> flush_active_q && !flush_active);
+  assert property (rd_done |-> flush_active_q && !flush_active && owner_q);
+  a_flush_owner :
+  assert property (!owner |=> !flush_active);
 
   // code writes
   a_code_sp :
@@ -131,8 +147,10 @@ module fly_trn_track_chk
   a_end_in_round :
   assert property (osc_end |-> round_active || osc_abort);
 
-  // counters saturate
+  // counters saturate, and hold while the unit owns the bus
   for (genvar e = 0; e < STEPS; e++) begin : g_step
+    a_vote_owner :
+    assert property (hold_q[e] |-> vote[e] == vote_q[e]);
     a_vote_high :
     assert property (vote[e] == VOTE_MAX |=> vote[e] != VOTE_MIN);
     a_vote_low :
@@ -161,6 +179,7 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .sr          (trk.sr),
   .round_active(round_active),
   .flush_active(u_vote.flush_active_q),
+  .owner       (mon.owner),
   .code_valid  (code.valid),
   .code_ready  (code.ready),
   .code_sp     (code.sp),
@@ -177,6 +196,7 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .step_sel    (u_vote.sel),
   .pend_next   (u_vote.pend_next),
   .step_en     (u_vote.entry_en),
+  .step_due    (u_vote.timed_out),
   .vote        (u_vote.vote_q),
   .age         (u_vote.age_q),
   .timer       (timer_q)

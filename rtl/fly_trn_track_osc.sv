@@ -27,8 +27,9 @@ module fly_trn_track_osc
   input logic [NUM_CH-1:0][      15:0] mrr_data,
 
   // die constants of the active set point
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CNT_W-1:0] base,
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] k,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][    CNT_W-1:0] base,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][      K_W-1:0] k,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][APPLIED_W-1:0] applied,
 
   // code write
   output logic               wr_valid,
@@ -48,7 +49,8 @@ module fly_trn_track_osc
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int DIFF_W = CNT_W + 1;
   localparam int PROD_W = K_W + 1 + DIFF_W;
-  localparam int CHANGE_W = PROD_W - K_FRAC;
+  localparam int TARGET_W = PROD_W - K_FRAC;
+  localparam int CHANGE_W = TARGET_W + 1;
   localparam logic [CNT_W-1:0] COUNT_FULL = '1;
   localparam logic signed [CHANGE_W-1:0] VALUE_POS = CHANGE_W'((1 << (DELTA_W - 1)) - 1);
   localparam logic signed [CHANGE_W-1:0] VALUE_NEG = -CHANGE_W'(1 << (DELTA_W - 1));
@@ -78,6 +80,7 @@ module fly_trn_track_osc
   logic        [ ENTRIES-1:0]                measured;
   logic        [ ENTRIES-1:0][    CNT_W-1:0] entry_base;
   logic        [ ENTRIES-1:0][      K_W-1:0] entry_k;
+  logic        [ ENTRIES-1:0][APPLIED_W-1:0] entry_applied;
 
   // pipeline
   logic                                      stall;
@@ -88,17 +91,25 @@ module fly_trn_track_osc
   logic        [   CNT_W-1:0]                p1_count_q;
   logic        [     K_W-1:0]                p1_k_q;
   logic signed [  DIFF_W-1:0]                p1_diff_q;
+  logic        [APPLIED_W-1:0]               p1_applied_q;
   logic                                      p1_bad_q;
   logic                                      p2_valid_q;
   logic        [ ENTRY_W-1:0]                p2_entry_q;
   logic        [   CNT_W-1:0]                p2_count_q;
-  logic signed [CHANGE_W-1:0]                p2_change_q;
+  logic signed [TARGET_W-1:0]                p2_target_q;
+  logic        [APPLIED_W-1:0]               p2_applied_q;
   // the fraction bits of the product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [  PROD_W-1:0]                product;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      p2_bad_q;
   logic                                      p2_skip_q;
+  logic                                      p3_valid_q;
+  logic        [ ENTRY_W-1:0]                p3_entry_q;
+  logic        [   CNT_W-1:0]                p3_count_q;
+  logic signed [CHANGE_W-1:0]                p3_change_q;
+  logic                                      p3_bad_q;
+  logic                                      p3_skip_q;
   logic signed [CHANGE_W-1:0]                change;
   logic signed [CHANGE_W-1:0]                limit_pos;
   logic signed [CHANGE_W-1:0]                threshold_pos;
@@ -117,12 +128,13 @@ module fly_trn_track_osc
     localparam int C = e / (NUM_RANKS * LANES);
     localparam int R = (e / LANES) % NUM_RANKS;
     localparam int L = e % LANES;
-    assign entry_ch[e]   = CH_W'(C);
-    assign entry_rank[e] = RANK_W'(R);
-    assign entry_lane[e] = LANE_W'(L);
-    assign measured[e]   = ranks_q[C][R] && got_lo_q[C][R] && got_hi_q[C][R] && !dropped_q;
-    assign entry_base[e] = base[C][R][L];
-    assign entry_k[e]    = k[C][R][L];
+    assign entry_ch[e]      = CH_W'(C);
+    assign entry_rank[e]    = RANK_W'(R);
+    assign entry_lane[e]    = LANE_W'(L);
+    assign measured[e]      = ranks_q[C][R] && got_lo_q[C][R] && got_hi_q[C][R] && !dropped_q;
+    assign entry_base[e]    = base[C][R][L];
+    assign entry_k[e]       = k[C][R][L];
+    assign entry_applied[e] = applied[C][R][L];
   end
 
   // round state
@@ -206,7 +218,7 @@ module fly_trn_track_osc
   assign stall       = out_valid_q && !wr_ready;
   assign issue_more  = (state_q == S_RUN) && (issue_q < (ENTRY_W + 1)'(ENTRIES)) && !dropped_q;
   assign issue_entry = issue_q[ENTRY_W-1:0];
-  assign empty       = !issue_more && !p1_valid_q && !p2_valid_q && !out_valid_q;
+  assign empty       = !issue_more && !p1_valid_q && !p2_valid_q && !p3_valid_q && !out_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -232,6 +244,7 @@ module fly_trn_track_osc
       p1_entry_q <= issue_entry;
       p1_count_q <= count_q[issue_entry];
       p1_k_q <= entry_k[issue_entry];
+      p1_applied_q <= entry_applied[issue_entry];
       p1_diff_q <= $signed({1'b0, entry_base[issue_entry]}) - $signed({1'b0, count_q[issue_entry]});
       p1_bad_q <= count_q[issue_entry] == '0 || count_q[issue_entry] == COUNT_FULL;
     end
@@ -252,16 +265,39 @@ module fly_trn_track_osc
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      p2_entry_q  <= p1_entry_q;
-      p2_count_q  <= p1_count_q;
-      p2_change_q <= product[PROD_W-1:K_FRAC];
-      p2_bad_q    <= p1_bad_q;
-      p2_skip_q   <= p1_k_q == '0;
+      p2_entry_q   <= p1_entry_q;
+      p2_count_q   <= p1_count_q;
+      p2_target_q  <= product[PROD_W-1:K_FRAC];
+      p2_applied_q <= p1_applied_q;
+      p2_bad_q     <= p1_bad_q;
+      p2_skip_q    <= p1_k_q == '0;
     end
   end
 
-  // stage 3: limits and threshold
-  assign change        = p2_change_q;
+  // stage 3: change against what the store has already applied. The product is below 2^32 in
+  // magnitude, so the target and the change fit their widths and need no saturation.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+    end else if (abort || go || dropped_q) begin
+      p3_valid_q <= 1'b0;
+    end else if (!stall) begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall) begin
+      p3_entry_q  <= p2_entry_q;
+      p3_count_q  <= p2_count_q;
+      p3_change_q <= CHANGE_W'(p2_target_q) - CHANGE_W'($signed(p2_applied_q));
+      p3_bad_q    <= p2_bad_q;
+      p3_skip_q   <= p2_skip_q;
+    end
+  end
+
+  // stage 4: limits and threshold
+  assign change        = p3_change_q;
   assign limit_pos     = $signed({{(CHANGE_W - DELTA_W) {1'b0}}, limit});
   assign threshold_pos = $signed({{(CHANGE_W - DELTA_W) {1'b0}}, threshold});
   assign over          = change > limit_pos || change < -limit_pos;
@@ -269,11 +305,13 @@ module fly_trn_track_osc
 
   always_comb begin
     write_new = 1'b0;
-    value_new = VALUE_W'(p2_count_q);
+    value_new = VALUE_W'(p3_count_q);
     if (base_q) begin
-      write_new = !p2_bad_q;
+      write_new = !p3_bad_q;
     end else begin
-      write_new = !p2_skip_q && !p2_bad_q && !over && !below;
+      write_new = !p3_skip_q && !p3_bad_q && !over && !below;
+
+      // only a limit beyond the specified 255 lets a change reach the saturation of the delta field
       if (change > VALUE_POS) begin
         value_new = VALUE_W'(VALUE_POS);
       end else if (change < VALUE_NEG) begin
@@ -294,9 +332,9 @@ module fly_trn_track_osc
       err_count_q <= 1'b0;
       err_limit_q <= 1'b0;
     end else if (!stall) begin
-      out_valid_q <= p2_valid_q && write_new;
-      err_count_q <= p2_valid_q && (base_q || !p2_skip_q) && p2_bad_q;
-      err_limit_q <= p2_valid_q && !base_q && !p2_skip_q && !p2_bad_q && over;
+      out_valid_q <= p3_valid_q && write_new;
+      err_count_q <= p3_valid_q && (base_q || !p3_skip_q) && p3_bad_q;
+      err_limit_q <= p3_valid_q && !base_q && !p3_skip_q && !p3_bad_q && over;
     end else begin
       err_count_q <= 1'b0;
       err_limit_q <= 1'b0;
@@ -305,7 +343,7 @@ module fly_trn_track_osc
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      out_entry_q <= p2_entry_q;
+      out_entry_q <= p3_entry_q;
       out_value_q <= value_new;
     end
   end

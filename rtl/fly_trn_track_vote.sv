@@ -19,9 +19,10 @@ module fly_trn_track_vote
   input logic [NUM_CH-1:0][ LANES-1:0] gate_late,
   input logic [NUM_CH-1:0][RANK_W-1:0] vote_rank,
 
-  // reads on the phy side
+  // reads on the phy side, and the bus owner
   input logic [NUM_CH-1:0] rd_inflight,
   input logic [NUM_CH-1:0] rd_cmd,
+  input logic              owner,
 
   // short window
   output logic req,
@@ -107,7 +108,8 @@ module fly_trn_track_vote
     assign entry_gate[e] = P == LOOP_GATE;
     assign entry_en[e] = loop_en[P];
 
-    assign hit  = loop_en[P] && (P == LOOP_GATE ? gate_valid[C][L] : pd_valid[C][L])
+    // votes of the unit's own reads are not counted
+    assign hit  = loop_en[P] && !owner && (P == LOOP_GATE ? gate_valid[C][L] : pd_valid[C][L])
         && vote_rank[C] == RANK_W'(R);
     assign late = P == LOOP_GATE ? gate_late[C][L] : pd_late[C][L];
     assign vote = $signed(vote_q[e]);
@@ -175,29 +177,41 @@ module fly_trn_track_vote
   assign step_gate  = entry_gate[sel];
   assign step_up    = pend_q[sel] == PEND_UP;
 
-  // short window: every step pending at go is applied before done
+  // short window: every step pending at go is applied before done. A window that is cut ends when
+  // the owner returns to the controller, with no done, because the sequencer no longer waits for it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_q        <= '0;
       flush_active_q <= 1'b0;
       done_q         <= 1'b0;
-      req_q          <= 1'b0;
     end else begin
       done_q <= 1'b0;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (go) begin
+        if (!owner) begin
+          flush_q[e] <= 1'b0;
+        end else if (go) begin
           flush_q[e] <= pend_q[e] != PEND_NONE;
         end else begin
           flush_q[e] <= flush_q[e] && pend_next[e] != PEND_NONE && !clear && entry_en[e];
         end
       end
-      if (go) begin
+      if (!owner) begin
+        flush_active_q <= 1'b0;
+      end else if (go) begin
         flush_active_q <= 1'b1;
       end else if (flush_active_q && flush_q == '0) begin
         flush_active_q <= 1'b0;
         done_q         <= 1'b1;
       end
-      req_q <= !clear && !go && (req_q || (|timed_out && !flush_active_q));
+    end
+  end
+
+  // the request lasts while a step is overdue, so a gap that applies the step withdraws it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+    end else begin
+      req_q <= !clear && !go && !flush_active_q && |timed_out;
     end
   end
 

@@ -9,10 +9,14 @@ module fly_trn_track_sva
   input field_e              code_field,
   input logic   [  CH_W-1:0] code_ch,
   input logic   [NUM_CH-1:0] rd_inflight,
-  input logic   [NUM_CH-1:0] rd_cmd
+  input logic   [NUM_CH-1:0] rd_cmd,
+  input logic                owner,
+  input logic                rd_go,
+  input logic                rd_done
 );
 
   logic step;
+  logic rd_window_q;
 
   assign step = code_valid && (code_field == F_RD_DQS || code_field == F_GATE);
 
@@ -24,6 +28,20 @@ module fly_trn_track_sva
   c_step_taken :
   cover property (@(posedge clk) disable iff (!rst_n) step && code_ready);
 
+  // a read-step window runs from rd_go while the unit owns the bus, until its done or the owner falls
+  always_ff @(posedge clk) begin
+    if (!rst_n || !owner) begin
+      rd_window_q <= 1'b0;
+    end else if (rd_go) begin
+      rd_window_q <= 1'b1;
+    end else if (rd_done) begin
+      rd_window_q <= 1'b0;
+    end
+  end
+
+  a_done_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_done |-> rd_window_q);
+
 endmodule
 
 bind fly_trn_track fly_trn_track_sva u_gap_sva (
@@ -34,5 +52,8 @@ bind fly_trn_track fly_trn_track_sva u_gap_sva (
   .code_field (code.field),
   .code_ch    (code.ch),
   .rd_inflight(mon.rd_inflight),
-  .rd_cmd     (mon.rd_cmd)
+  .rd_cmd     (mon.rd_cmd),
+  .owner      (mon.owner),
+  .rd_go      (trk.rd_go),
+  .rd_done    (trk.rd_done)
 );

@@ -80,8 +80,10 @@ module tb_trn_track;
   int                                                     read_pct;
   int                                                     busy_hold;
   bit                                                     traffic_on;
+  logic                                                   owner;
 
   assign u_mon_if.rd_cmd = rd_cmd;
+  assign u_mon_if.owner  = owner;
   for (genvar c = 0; c < NUM_CH; c++) begin : g_mon
     assign u_mon_if.rd_inflight[c] = inflight_left[c] > 0;
   end
@@ -115,7 +117,8 @@ module tb_trn_track;
     end
   end
 
-  // code store stand-in: accepted writes land at once, clamps are reported a cycle later
+  // code store stand-in: accepted writes land at once, clamps are reported a cycle later. An oscillator
+  // change is added to the lane's applied sum, and a trained write of the lane clears it.
   rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]                store_q;
   logic        [SP_W-1:0]                                 active_sp;
   logic                                                   ready;
@@ -145,6 +148,14 @@ module tb_trn_track;
     return CODE_W'(sum);
   endfunction
 
+  function automatic logic [APPLIED_W-1:0] add_applied(input logic [APPLIED_W-1:0] applied, input int change);
+    int sum;
+    sum = int'($signed(applied)) + change;
+    if (sum > 32767) return APPLIED_W'(32767);
+    if (sum < -32768) return APPLIED_W'(-32768);
+    return APPLIED_W'(sum);
+  endfunction
+
   always @(posedge clk) begin
     bit clamp;
     int change;
@@ -160,14 +171,18 @@ module tb_trn_track;
       r      = int'(u_code_if.rank);
       l      = int'(u_code_if.index);
       if (u_code_if.sp != active_sp) fail($sformatf("write to set point %0d", u_code_if.sp));
-      if (l >= LANES) fail($sformatf("write index %0d", l));
+      if (u_code_if.field == F_WR_DQ && !u_code_if.delta) begin
+        fail("write dq code written without delta");
+        store_q[c][r].wr_dq[l / LANE_BITS][l % LANE_BITS] <= u_code_if.value[CODE_W-1:0];
+        store_q[c][r].osc_applied[l / LANE_BITS]          <= '0;
+      end else if (l >= LANES) fail($sformatf("write index %0d", l));
       else begin
         case (u_code_if.field)
           F_WR_DQ: begin
-            if (!u_code_if.delta) fail("write dq code written without delta");
             for (int b = 0; b < LANE_BITS; b++) begin
               store_q[c][r].wr_dq[l][b] <= add_code(store_q[c][r].wr_dq[l][b], change, clamp);
             end
+            store_q[c][r].osc_applied[l] <= add_applied(store_q[c][r].osc_applied[l], change);
           end
           F_RD_DQS: begin
             if (!u_code_if.delta) fail("read dqs code written without delta");
@@ -179,7 +194,8 @@ module tb_trn_track;
           end
           F_BASE: begin
             if (u_code_if.delta) fail("base count written as delta");
-            store_q[c][r].base[l] <= u_code_if.value;
+            store_q[c][r].base[l]        <= u_code_if.value;
+            store_q[c][r].osc_applied[l] <= '0;
           end
           default: fail($sformatf("write to field %s", u_code_if.field.name()));
         endcase

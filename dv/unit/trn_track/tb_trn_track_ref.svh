@@ -14,7 +14,6 @@ int                                       steps_applied;
 int                                       steps_raised;
 bit                                       timed_out_q;
 bit                                       window_busy;
-bit                                       rd_req_q;
 bit                                       rd_go_q;
 bit                                       live_q;
 bit                                       step_live_q;
@@ -59,9 +58,10 @@ always @(posedge clk) begin : ref_loops
   sp_changed = active_sp != ref_sp_q;
   ref_sp_q   = rst_n ? active_sp : '0;
   timed_out  = ref_timed_out();
+  // the request follows the overdue steps, and rests while a window applies them
   if (rst_n && mc_rst_n) begin
-    if (u_trk_if.rd_req && !rd_req_q && !timed_out_q) fail("read request with no step past the gap timeout");
-    if (rd_req_q && !u_trk_if.rd_req && !rd_go_q && step_live_q) fail("read request dropped before go");
+    if (u_trk_if.rd_req && !timed_out_q) fail("read request with no step past the gap timeout");
+    if (u_trk_if.rd_req && window_busy_q) fail("read request during the read-step window");
     if (timed_out_q && step_live_q && !window_busy_q && !rd_go_q && !u_trk_if.rd_req) begin
       fail("no read request for a step past the gap timeout");
     end
@@ -69,7 +69,6 @@ always @(posedge clk) begin : ref_loops
   if (!live_q && rst_n && (u_trk_if.rd_req || u_trk_if.osc_req)) fail("request after a controller reset");
   if (live_q && !step_live_q && rst_n && u_trk_if.rd_req) fail("read request after a set point change");
   timed_out_q   = timed_out;
-  rd_req_q      = u_trk_if.rd_req;
   rd_go_q       = u_trk_if.rd_go;
   live_q        = rst_n && mc_rst_n;
   step_live_q   = live_q && !sp_changed;
@@ -113,7 +112,7 @@ always @(posedge clk) begin : ref_loops
       continue;
     end
     kept = taken[c2][r2][l2][p2] ? 0 : ref_pend[c2][r2][l2][p2];
-    hit  = (p2 == 1 ? gate_valid[c2][l2] : pd_valid[c2][l2]) && int'(vote_rank[c2]) == r2;
+    hit  = (p2 == 1 ? gate_valid[c2][l2] : pd_valid[c2][l2]) && int'(vote_rank[c2]) == r2 && !u_mon_if.owner;
     late = p2 == 1 ? gate_late[c2][l2] : pd_late[c2][l2];
     ref_pend[c2][r2][l2][p2] = kept;
     if (hit) begin
@@ -131,7 +130,7 @@ always @(posedge clk) begin : ref_loops
     end
     if (ref_pend[c2][r2][l2][p2] == 0 || kept == 0) ref_age[c2][r2][l2][p2] = 0;
     else if (ref_age[c2][r2][l2][p2] < 65535) ref_age[c2][r2][l2][p2]++;
-    if (ref_pend[c2][r2][l2][p2] == 0) ref_flush[c2][r2][l2][p2] = 1'b0;
+    if (ref_pend[c2][r2][l2][p2] == 0 || !u_mon_if.owner) ref_flush[c2][r2][l2][p2] = 1'b0;
   end
 end
 
@@ -179,6 +178,7 @@ task automatic ref_round(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bi
   int limit;
   int threshold;
   longint product;
+  longint target;
   longint change;
   longint size;
   bit clamp;
@@ -192,7 +192,10 @@ task automatic ref_round(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bi
         exp_count_stat[c][r][l] = CNT_W'(count);
         if (base_mode) begin
           if (count == 0 || count == 65535) exp_err_count++;
-          else ref_q[c][r].base[l] = CNT_W'(count);
+          else begin
+            ref_q[c][r].base[l]        = CNT_W'(count);
+            ref_q[c][r].osc_applied[l] = '0;
+          end
           continue;
         end
         k    = int'(ref_q[c][r].k[l]);
@@ -203,7 +206,8 @@ task automatic ref_round(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bi
           continue;
         end
         product = longint'(k) * longint'(base - count);
-        change  = product >>> K_FRAC;
+        target  = product >>> K_FRAC;
+        change  = target - longint'($signed(ref_q[c][r].osc_applied[l]));
         size    = change < 0 ? -change : change;
         if (size > limit) begin
           exp_err_limit++;
@@ -215,6 +219,7 @@ task automatic ref_round(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bi
           ref_q[c][r].wr_dq[l][b] = add_code(ref_q[c][r].wr_dq[l][b], int'(change), clamp);
         end
         if (clamp) exp_err_clamp++;
+        ref_q[c][r].osc_applied[l] = add_applied(ref_q[c][r].osc_applied[l], int'(change));
       end
     end
   end

@@ -80,6 +80,7 @@ task automatic start();
   vote_pct       = 30;
   late_pct       = 70;
   window_busy    = 1'b0;
+  owner          = 1'b0;
   active_sp      = '0;
   ref_sr         = '0;
   exp_count_stat = '0;
@@ -108,6 +109,10 @@ function automatic void check_codes(input string where);
         if (store_q[c][r].gate[l] != ref_q[c][r].gate[l]) begin
           fail($sformatf("%s: ch %0d rank %0d lane %0d gate %0d, expected %0d", where, c, r, l,
                          store_q[c][r].gate[l], ref_q[c][r].gate[l]));
+        end
+        if (store_q[c][r].osc_applied[l] != ref_q[c][r].osc_applied[l]) begin
+          fail($sformatf("%s: ch %0d rank %0d lane %0d applied %0d, expected %0d", where, c, r, l,
+                         $signed(store_q[c][r].osc_applied[l]), $signed(ref_q[c][r].osc_applied[l])));
         end
         if (store_q[c][r].base[l] != ref_q[c][r].base[l]) begin
           fail($sformatf("%s: ch %0d rank %0d lane %0d base %0d, expected %0d", where, c, r, l,
@@ -140,6 +145,7 @@ endfunction
 
 // a round as the sequencer runs it: go, the MRR results of the measured ranks, end
 task automatic round_start(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode);
+  owner              = 1'b1;
   u_trk_if.osc_go    = 1'b1;
   u_trk_if.osc_base  = base_mode;
   u_trk_if.osc_ranks = ranks;
@@ -177,6 +183,7 @@ task automatic round_reads(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input 
     @(negedge clk);
   end while (left);
   mrr_valid = '0;
+  owner     = 1'b0;
 endtask
 
 task automatic round_finish(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode,
@@ -223,6 +230,8 @@ task automatic run_window();
   busy_hold  = 0;
   @(negedge clk);
   while (u_mon_if.rd_inflight != '0) @(negedge clk);
+  owner = 1'b1;
+  wait_cycles(2);
   window_busy    = 1'b1;
   u_trk_if.rd_go = 1'b1;
   ref_flush_start();
@@ -236,6 +245,7 @@ task automatic run_window();
   if (!u_trk_if.rd_done) fail("no rd_done");
   if (flush_left() != 0) fail($sformatf("%0d steps pending at go not applied by rd_done", flush_left()));
   window_busy = 1'b0;
+  owner       = 1'b0;
   traffic_on  = traffic;
   votes_on    = votes;
 endtask

@@ -64,13 +64,13 @@ task automatic test_osc_below();
   check_results("threshold 8");
   expect_equal("round writes", got_round_writes, 2);
 
-  // a small negative product still shifts down to -1
+  // a small negative product still shifts down to -1, and the two lanes moved above move back
   u_cfg_if.cfg.osc_threshold = DELTA_W'(1);
   still_dies();
   set_die(1, 1, 1, 1000, 1000, 1004);
   run_round(ALL_RANKS, 1'b0);
   check_results("threshold 1");
-  expect_equal("round writes", got_round_writes, 3);
+  expect_equal("round writes", got_round_writes, 5);
   expect_equal("write dq", int'(store_q[1][1].wr_dq[1][0]), int'(ref_q[1][1].wr_dq[1][0]));
 endtask
 
@@ -211,13 +211,77 @@ task automatic test_osc_abort();
   wait_cycles(30);
   expect_equal("round writes after a late abort", got_round_writes, taken);
 
-  // the next round runs in full
+  // the next round runs in full, against the changes that the store took before the abort
   ready_pct = 70;
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) ref_q[c][r].wr_dq[l] = store_q[c][r].wr_dq[l];
+  for (int c = 0; c < NUM_CH; c++) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        ref_q[c][r].wr_dq[l]       = store_q[c][r].wr_dq[l];
+        ref_q[c][r].osc_applied[l] = store_q[c][r].osc_applied[l];
+      end
+    end
+  end
   run_round(ALL_RANKS, 1'b0);
   check_results("after abort");
+endtask
+
+// a drift that holds still moves the codes once, and each later round adds only the difference
+task automatic test_osc_steady();
+  int code0;
+  int code1;
+  still_dies();
+  set_die(0, 0, 0, 1000, 4096, 990);
+  set_die(0, 0, 1, 1000, 8192, 995);
+  store_q[0][0].osc_applied[1] = APPLIED_W'(7);
+  ref_q[0][0].osc_applied[1]   = APPLIED_W'(7);
+  code0 = int'(store_q[0][0].wr_dq[0][0]);
+  code1 = int'(store_q[0][0].wr_dq[1][0]);
+  for (int round = 0; round < 4; round++) begin
+    run_round(ALL_RANKS, 1'b0);
+    check_results($sformatf("steady drift, round %0d", round));
+    expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 10);
+    expect_equal("lane 1 code", int'(store_q[0][0].wr_dq[1][0]), code1 + 3);
+    expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 10);
+    expect_equal("lane 1 applied", int'($signed(store_q[0][0].osc_applied[1])), 10);
+  end
+  expect_equal("round writes", got_round_writes, 2);
+
+  // more drift moves the lane by the difference only
+  die_count[0][0][0] = 985;
+  run_round(ALL_RANKS, 1'b0);
+  check_results("more drift");
+  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 15);
+  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 15);
+
+  // a difference under the threshold is not written and not counted as applied
+  u_cfg_if.cfg.osc_threshold = DELTA_W'(4);
+  die_count[0][0][0] = 982;
+  run_round(ALL_RANKS, 1'b0);
+  check_results("under the threshold");
+  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 15);
+  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 15);
+  expect_equal("round writes", got_round_writes, 3);
+
+  // the drift goes away and both lanes return to their trained codes
+  u_cfg_if.cfg.osc_threshold = DELTA_W'(1);
+  die_count[0][0][0] = 1000;
+  die_count[0][0][1] = 1000;
+  run_round(ALL_RANKS, 1'b0);
+  check_results("drift gone");
+  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0);
+  expect_equal("lane 1 code", int'(store_q[0][0].wr_dq[1][0]), code1 - 7);
+  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 0);
+  expect_equal("round writes", got_round_writes, 5);
+
+  // a base round starts the sum again from the new base
+  die_count[0][0][0] = 990;
+  run_round(ALL_RANKS, 1'b0);
+  run_round(ALL_RANKS, 1'b1);
+  check_results("base after drift");
+  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 0);
+  run_round(ALL_RANKS, 1'b0);
+  check_results("same counts after the base");
+  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 10);
 endtask
 
 task automatic test_sr_round();
@@ -402,6 +466,106 @@ task automatic test_step_window();
   if (pending_steps() != 0) fail("steps left after the window");
   busy_hold = 0;
   drain("step window");
+endtask
+
+// steps made overdue by reads with no gap
+task automatic overdue_steps();
+  int waited;
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.gate_en        = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gate_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gap_timeout    = GAP_TIMEOUT_W'(40);
+  busy_hold = 100000;
+  votes_on  = 1'b1;
+  wait_cycles(30);
+  votes_on = 1'b0;
+  if (pending_steps() == 0) fail("no step pending");
+  waited = 0;
+  while (!u_trk_if.rd_req && waited < 100) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!u_trk_if.rd_req) fail("no rd_req");
+endtask
+
+// a read-step window cut before its steps land: no done afterwards, and a new request
+task automatic test_step_cut();
+  overdue_steps();
+  ready_pct = 0;
+  busy_hold = 0;
+  while (u_mon_if.rd_inflight != '0) @(negedge clk);
+  owner = 1'b1;
+  wait_cycles(2);
+  window_busy    = 1'b1;
+  u_trk_if.rd_go = 1'b1;
+  ref_flush_start();
+  @(negedge clk);
+  u_trk_if.rd_go = 1'b0;
+  wait_cycles(8);
+  if (u_trk_if.rd_done) fail("rd_done with no step applied");
+  if (pending_steps() == 0) fail("steps applied with the store not ready");
+  owner = 1'b0;
+  busy_hold = 100000;
+  @(negedge clk);
+  window_busy = 1'b0;
+  ready_pct   = 100;
+  for (int i = 0; i < 10 && !u_trk_if.rd_req; i++) @(negedge clk);
+  if (!u_trk_if.rd_req) fail("no read request after the cut window");
+
+  // gaps apply the steps outside a window, and the sequencer gets no done for the cut one
+  busy_hold = 0;
+  for (int i = 0; i < 200; i++) begin
+    if (u_trk_if.rd_done) fail("rd_done after the window was cut");
+    @(negedge clk);
+  end
+  if (pending_steps() != 0) fail("steps left after the gaps");
+  if (u_trk_if.rd_req) fail("read request with no step left");
+
+  // the next window runs in full
+  overdue_steps();
+  run_window();
+  if (pending_steps() != 0) fail("steps left after the window");
+  busy_hold = 0;
+  drain("step cut");
+endtask
+
+// a gap that applies the overdue steps first withdraws the request
+task automatic test_step_withdraw();
+  int waited;
+  overdue_steps();
+  wait_cycles(20);
+  if (!u_trk_if.rd_req) fail("rd_req dropped with the steps overdue");
+  ready_pct = 100;
+  busy_hold = 0;
+  waited    = 0;
+  while (pending_steps() != 0 && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  wait_cycles(2);
+  if (u_trk_if.rd_req) fail("read request left with no step pending");
+  drain("step withdraw");
+endtask
+
+// votes of the unit's own reads, while it owns the bus, are not counted
+task automatic test_vote_owner();
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.gate_en        = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(3);
+  u_cfg_if.cfg.gate_threshold = VOTE_W'(3);
+  ready_pct = 100;
+  late_pct  = 100;
+  vote_pct  = 50;
+  owner     = 1'b1;
+  votes_on  = 1'b1;
+  wait_cycles(300);
+  expect_equal("steps applied while the unit owns the bus", steps_applied, 0);
+  owner = 1'b0;
+  wait_cycles(300);
+  votes_on = 1'b0;
+  if (steps_applied == 0) fail("no step once the controller owns the bus");
+  drain("vote owner");
 endtask
 
 task automatic test_mc_reset();
@@ -614,6 +778,14 @@ task automatic test_random();
   u_cfg_if.cfg.gate_threshold  = VOTE_W'($urandom_range(1, 6));
   u_cfg_if.cfg.gap_timeout     = GAP_TIMEOUT_W'($urandom_range(20, 200));
   u_cfg_if.cfg.sp[0].osc_interval = INTERVAL_W'($urandom_range(1, 4));
+  for (int c = 0; c < NUM_CH; c++) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        store_q[c][r].osc_applied[l] = APPLIED_W'($urandom_range(0, 100) - 50);
+        ref_q[c][r].osc_applied[l]   = store_q[c][r].osc_applied[l];
+      end
+    end
+  end
   traffic_on = 1'b1;
   votes_on   = 1'b1;
   read_pct   = $urandom_range(10, 60);
@@ -696,6 +868,7 @@ task automatic run_test(input string name);
     "trk_osc_base":     test_osc_base();
     "trk_osc_clamp":    test_osc_clamp();
     "trk_osc_abort":    test_osc_abort();
+    "trk_osc_steady":   test_osc_steady();
     "trk_sr_round":     test_sr_round();
     "trk_sr_skip":      test_sr_skip();
     "trk_votes":        test_votes();
@@ -703,6 +876,9 @@ task automatic run_test(input string name);
     "trk_sp_change":    test_sp_change();
     "trk_step_gap":     test_step_gap();
     "trk_step_window":  test_step_window();
+    "trk_step_cut":     test_step_cut();
+    "trk_step_withdraw": test_step_withdraw();
+    "trk_vote_owner":   test_vote_owner();
     "trk_mc_reset":     test_mc_reset();
     "trk_unit_reset":   test_unit_reset();
     "trk_interval":     test_interval();
