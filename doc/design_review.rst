@@ -121,3 +121,51 @@ B8    In the two cycles after a high-priority read arrives or      high     High
 B9    Script RD, WR, MWR and two-rank MRR words had no test of     low      Tests added.                                                 ``seq_illegal_*``, ``seq_illegal_cas``
       the fault they raise.
 ===== ============================================================ ======== ============================================================ ========================================
+
+Training unit
+-------------
+
+The plan of the training unit was reviewed in the same way, by working concrete cases through it. T1 to T5 are
+the faults that review showed, and the plan carries their fixes. T6 to T10 were found while the unit was built,
+and each changed the training unit interface specification.
+
+===== ============================================================ ======== ============================================================ ========================================
+Case  Failing case                                                 Severity Fix                                                          Covered by
+===== ============================================================ ======== ============================================================ ========================================
+T1    Write leveling and the read gate took the centre of a        high     An edge mode in the eye finder takes the first passing point ``trn_edges``, ``trn_train3_*``,
+      passing run, which lies a quarter clock from the edge they            after ``EDGE_ZEROS`` failing points and adds                 ``trn_eye_edge*``, ``trn_eye_no_edge``,
+      must find, and equal runs a clock apart could give a point a          ``EDGE_OFFSET``. Edge results have an accuracy rule of their proof ``trn_eye_edge``
+      whole clock off.                                                      own.
+T2    A tracking round sent the oscillator MPC and MRRs to a rank  high     The tracker follows SRE and SRX. Starts and rounds leave     ``trn_sr_round``, ``trn_guard_refab``,
+      in self-refresh and applied its garbage count, and a REFab            ranks in self-refresh out, and an SRX requests a round.      ``trn_guard_preab``, ``trn_guard_both``,
+      or PREab just before the acknowledge put the unit's first             ``GUARD`` cycles follow the owner switch, and bad counts and ``trk_sr_round``, ``trk_sr_skip``,
+      command inside tRFCab or tRPab.                                       changes beyond the limit are discarded.                      ``trk_osc_count``, ``trk_osc_limit``
+T3    The oscillator change moved write DQS with write DQ although high     The oscillator change moves the write DQ and DMI codes only. ``trn_osc_drift``,
+      the oscillator measures only the DQS-to-DQ delay, and a gate          Read tracking has a data loop on read DQS and a gate loop    ``trn_osc_drift_byte``,
+      stepped by DQ-against-strobe votes could not follow tDQSCK            fed by the PHY's early or late report of the first DQS edge. ``trn_dqsck_drift``, ``sys_drift``
+      drift, which leaves those votes balanced.
+T4    One K per set point could not scale the change of dies with  medium   A base count and a K for each die and set point in the code  ``trn_two_dies``, ``trk_osc_two_dies``
+      different base counts, because the change per count goes              store. Software computes K from the base count.
+      with the inverse square of the base count, so dies of 300 ps
+      and 600 ps differed fourfold.
+T5    A reset of the unit alone returned every code of a live DRAM medium   The reset clears control state only, the code store keeps    ``trn_reset_traffic``,
+      to its default while refresh and MR4 polls went on, and               its contents, and software fills the store with the default  ``sys_trn_reset``, ``trn_store_reset``
+      retraining could not follow at full rate.                             codes after power-up.
+T6    Every oscillator round added the whole correction since      high     The store keeps the sum of the changes applied to each lane  ``trk_osc_steady``, ``trn_osc_drift``,
+      training again, so a drift that held still moved the write            (word 7). A round writes only its target less that sum, and  ``sys_drift``
+      codes further at each round.                                          training of the lane clears it.
+T7    A reset of the unit during the load of a frequency change    high     The store marks a load in progress in a flag that the reset  ``trn_reset_switch``
+      left the active registers with a mix of two set points under          does not clear. The recovery loads the active set point
+      the old set point's number, and the recovery did not know.            again when the flag is set and the controller is out of
+                                                                            reset.
+T8    The CS sweep of command-bus training ran with the rank's     medium   During the CS sweep the CA code of the rank is held at the   the CBT of ``trn_train3_*``
+      active CA code instead of the centre just found, so CS was            centre that the CA sweep found on each channel, or at the
+      trained against a CA timing that is not used, and for                 active code where it found no eye.
+      another set point one that can lie outside its eye.
+T9    A reset of the unit inside an oscillator round left the      medium   The first round after a reset of the unit sends OSC_STOP to  ``sys_trn_reset``,
+      DRAM's oscillator running, and the next round started it              its ranks before the start.                                  ``trn_osc_stop_first``
+      again.
+T10   After a withdrawn acknowledge the sweep codes left the PHY   medium   The read-type sweep codes and the receive Vref under test    ``trn_withdraw``
+      with the bus, so the read codes changed under the unit's              stay until the comparators are idle or have timed out, while
+      reads still in flight.                                                the owner returns at once.
+===== ============================================================ ======== ============================================================ ========================================
