@@ -234,9 +234,12 @@ Deadlines
 
 A training window may last ``TRN_DEADLINE`` cycles from the rise of ``mc_phyupd_ack``, and a tracking,
 read-step or re-centring window ``TRK_DEADLINE`` cycles. At its deadline the unit issues no further command.
-A transfer already begun completes its issue (a point's commands and their write data), its outstanding read
-data and samples are drained within ``TIMEOUT`` cycles, and the bus is handed back. ``mc_phyupd_req`` falls
-no later than the deadline plus ``TIMEOUT`` plus 32 cycles after the acknowledge rose. The unit reports the
+An operation that a command engine has already taken completes its issue (at most a whole point: ``REPEATS``
+transfers with their gaps and write data), and in CBT of another set point a PLL move in progress finishes and
+the PLL returns to the active set point. The outstanding read data and samples are drained within ``TIMEOUT``
+cycles, and the bus is handed back. ``mc_phyupd_req`` therefore falls no later than the deadline plus the rest
+of that operation, plus the PLL's return where it applies, plus ``TIMEOUT`` plus 32 cycles after the
+acknowledge rose. The unit reports the
 DEADLINE error. A training start ends with its window: ``BUSY`` falls, the steps not yet finished do not run,
 and the step that was cut off writes no result. A tracking window that reaches its deadline writes no
 oscillator result and applies no read step. Software must program both deadlines above zero.
@@ -547,9 +550,9 @@ SRX of a rank. Requests that arrive while a round is pending or running are merg
 
 A round runs in one window with the tracking deadline, on the present ranks that are awake, on both channels:
 
-#. In the first round after a reset of the unit only, MPC OSC_STOP (0x4D) to those ranks, because a reset
-   inside a round can leave the DRAM's oscillator running. A stop of an oscillator that is not running does
-   nothing.
+#. In the first round after a reset of the unit, or after a round that was cut off between its start and its
+   stop, MPC OSC_STOP (0x4D) to those ranks, because the DRAM's oscillator can then still be running. A stop
+   of an oscillator that is not running does nothing.
 #. MPC OSC_START (0x4B) with ``phy_cs`` = those ranks, and a wait of ``OSC_RUN`` cycles.
 #. Without ``OSC_TIMER``, MPC OSC_STOP (0x4D) to the same ranks.
 #. A wait of ``T_OSCO``, then MRR MR18 and MRR MR19 to each of those ranks.
@@ -591,8 +594,9 @@ incremented by a late vote and decremented by an early one. When its magnitude r
 (data) or ``GATE_THRESHOLD`` (gate), a step of +1 or -1 becomes pending for that code and the counter clears.
 A threshold of 0 disables the loop's steps. A crossing in the direction of a step that is already pending
 leaves one step pending, and a crossing in the other direction cancels it. Clearing ``RD_EN`` or ``GATE_EN``
-clears that loop's counters and pending steps. Votes are counted only while the controller owns the bus, so
-votes of the unit's own reads are never counted.
+clears that loop's counters and pending steps, and so does a change of the active set point, because the
+votes and steps belong to the old set point's codes. Votes are counted only while the controller owns the bus,
+so votes of the unit's own reads are never counted.
 
 A pending step is applied, with saturation, only in a cycle in which no read burst is in flight on its channel.
 A burst is in flight from its read-type command (RD, MRR, MPC RD FIFO or MPC RD DQ calibration) through its
