@@ -273,9 +273,10 @@ change over the set point's code delay (``code_ps``, by default 3.66, 7.32 and 1
 oscillator count follows the same tDQS2DQ. Any tDQS2DQ from 250 to 600 ps keeps the default write eyes
 within the code range at every set point. A change of count then needs a code change of K x (base - count) / 4096 with
 K = 4096 x 2 x tDQS2DQ\ :sup:`2` / (run time x ``code_ps``), which ``expected_k`` returns for the tDQS2DQ
-at the time of the call. Drift of tDQSCK, per channel and rank, moves the gate arrival and, while
-``dqsck_moves_rd_eye`` is set (the default), the read centres by the same number of codes. Both drifts are
-linear at a programmed rate in ps per microsecond, and a new rate continues from the present value.
+at the time of the call. Drift of tDQSCK, per channel and rank, moves the gate arrival. It moves DQ and DQS
+together, so by default the read centres stay where they are and the phase detector stays balanced. With
+``dqsck_moves_rd_eye`` set, the read centres also move by the same number of codes. Both drifts are linear at
+a programmed rate in ps per microsecond, and a new rate continues from the present value.
 
 Votes and samples
 -----------------
@@ -319,7 +320,8 @@ FIFO               MPC 0x47 writes the next of five entries with its data and ``
                    reads the next entry with its DMI.
 oscillator         MPC 0x4B starts it. With MR23 = 0 MPC 0x4D stops it, otherwise it stops after MR23 x 16
                    DRAM clocks (a quarter of the measured ``clk`` period). Each die's count, run time /
-                   (2 x tDQS2DQ) saturated at 0xFFFF, is read in MR18 (low byte) and MR19.
+                   (2 x tDQS2DQ) saturated at 0xFFFF, is read in MR18 (low byte) and MR19. MPC 0x4D to an
+                   idle oscillator does nothing and keeps the last count.
 ================== =====================================================================================
 
 The training rules below add to those of the controller's testbench. A rule needs the larger of its
@@ -343,8 +345,7 @@ Rule            Default          Violation
 ``wl_off``      14 ns, 10 nCK    that MRW to any command but MRW of MR2
 ``cbt_state``   none             a command in CBT other than the MRW of MR13, a CBT primitive out of order
 ``wl_state``    none             a command other than MRW in write leveling, or WL_PULSE outside it
-``osc_state``   none             MRR of MR18 or MR19 while the oscillator runs, a start while it runs, or a
-                                 stop while none runs
+``osc_state``   none             MRR of MR18 or MR19 while the oscillator runs, or a start while it runs
 ``fifo_state``  none             MPC 0x41 before any MPC 0x47 of the rank
 =============== ================ ==========================================================================
 
@@ -412,10 +413,11 @@ Knob                                                    Effect
 ``set_gate_arrival(s,c,r,l,code)``                      strobe arrival
 ``set_dqs2dq(c,r,d,ps)``                                tDQS2DQ of a die now, moving its write eyes
 ``set_dqs2dq_drift(c,r,d,rate)``, ``set_dqsck_drift``   drift rate in ps per microsecond
-``set_dqsck_moves_rd_eye(on)``                          whether tDQSCK drift moves the read centres
+``set_dqsck_moves_rd_eye(on)``                          whether tDQSCK drift moves the read centres (off)
 ``set_sample_latency(cycles)``, ``set_pll_cycles``      sample and PLL latencies
 ``set_gate_window(early, late, reference)``             gate margins (128 and 16) and ``gate_ref`` (0)
 ``set_checks(ca_eye, code_stable)``                     turn the ``ca_eye`` and ``code_in_flight`` rules off
+``unit_reset()``                                        cut off the unit's reads in flight (see below)
 ``set_train_timing(rule, ns, nck)``                     limit of a device training rule on both channels
 ``fault_closed_eye(path,s,c,r,l,b)``                    one bit never passes
 ``fault_no_edge(kind,c,r,l)``                           write-leveling or gate samples stay 0
@@ -427,7 +429,11 @@ Knob                                                    Effect
 ======================================================= ======================================================
 
 A testbench that instantiates ``trn_phy_env`` drives its clock with the period of ``clock_sp``, and sets
-``gate_ref`` to the negated edge offset of the gate step if the gate loop is to hold the trained code.
+``gate_ref`` to the negated edge offset of the gate step if the gate loop is to hold the trained code. It
+calls ``unit_reset`` when ``trn_rst_n`` falls. A reset of the unit takes the sweep codes and the unit's read
+enables away at once, so every MRR, MPC 0x43 and MPC 0x41 in flight at that moment is exempt from
+``code_in_flight`` and ``rddata_en_missing``. RD keeps both rules, and so does every read after a withdrawn
+acknowledge, where the unit must hold its codes until its reads return.
 
 Self-tests
 ----------
@@ -442,14 +448,16 @@ Test                    Content
 ``trn_model_read_eye``  read-calibration sweep of every bit at the best Vref and 12 codes off it: a bit
                         passes exactly inside its eye, and over as many codes as its width
 ``trn_model_write_eye`` FIFO write and read sweep of every bit at a Vref 8 codes off the best, the same checks
-``trn_model_osc``       counts of two dies for a stop by MPC and by the MR23 timer, drift of one die, the
-                        write eye and K consistent with the count, x16 lanes following die 0
+``trn_model_osc``       counts of two dies for a stop by MPC and by the MR23 timer, a stop of the idle
+                        oscillator, drift of one die, the write eye and K consistent with the count, x16
+                        lanes following die 0
 ``trn_model_edges``     write-leveling square wave and its first edges, gate sample against the arrival
 ``trn_model_cbt``       echo against the CA eye at a VrefCA off the best, MR12 written by CBT_VREF, CS outside
                         its eye
 ``trn_model_mission``   write and read back, votes late and early, one failing read bit and one failing
                         write bit, no votes for read calibration
-``trn_model_drift``     tDQSCK drift moves read centres and gate arrival at two set points, and the knob
+``trn_model_drift``     tDQSCK drift moves the gate arrival at two set points and leaves the read centres,
+                        which follow it only with the knob set
 ``trn_model_pll``       move, clock period and latencies at set point 1, request for the present set point,
                         stuck PLL
 ``trn_model_faults``    closed eye, dropped reads and samples, no gate edge, forced counts

@@ -840,11 +840,9 @@ module lpddr4_dev
         t_osc_start[r] = now;
         osc_run_ns[r]  = real'(mr_common[r][MR_OSC_RUN]) * 16.0 * tck_dram;
       end
+      // a stop of an idle oscillator is legal and keeps the last count
       default: begin
-        if (!osc_running[r])
-          violation("osc_state", r, -1, $sformatf(
-                    "%s at %0.3f ns with no oscillator running", later, now));
-        else osc_stop(r, now);
+        if (osc_running[r]) osc_stop(r, now);
       end
     endcase
   endfunction

@@ -393,6 +393,10 @@ module trn_phy_env
     u_phy.set_dqsck_moves_rd_eye(on);
   endtask
 
+  task automatic unit_reset();
+    u_phy.unit_reset();
+  endtask
+
   task automatic set_sample_latency(int cycles);
     u_phy.set_sample_latency(cycles);
   endtask

@@ -112,6 +112,7 @@ module trn_phy_model
     logic [SP_W-1:0] sp;
     logic            mission;
     logic            dropped;
+    logic            cut;
     rank_code_t      codes;
   } beat_t;
 
@@ -147,6 +148,7 @@ module trn_phy_model
     logic [7:0]  rank;
     rank_code_t  codes;
     logic        reported;
+    logic        mission;
   } flight_t;
 
   typedef enum logic [1:0] {
@@ -295,7 +297,7 @@ module trn_phy_model
     gate_ref = 0;
     gate_early = 128;
     gate_late = 16;
-    dqsck_moves_rd_eye = 1'b1;
+    dqsck_moves_rd_eye = 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
       drop_reads[c]   = 0;
       drop_samples[c] = 0;
@@ -730,6 +732,7 @@ module trn_phy_model
     first.sp = sp;
     first.mission = mission;
     first.dropped = 1'b0;
+    first.cut = 1'b0;
     first.codes = live_codes(c, r);
     second = first;
     second.due = first.due + 1;
@@ -745,6 +748,7 @@ module trn_phy_model
       flight.rank = 8'(r);
       flight.codes = first.codes;
       flight.reported = 1'b0;
+      flight.mission = mission;
       inflight[c].push_back(flight);
     end else begin
       if (wr_due[c].size() != 0 && wr_due[c][$].due >= first.due) begin
@@ -1004,10 +1008,24 @@ module trn_phy_model
       if (rd_fail[c][k%LANES][LANE_DQ]) answer.dmi[byte_index] = ~answer.dmi[byte_index];
     end
     if (!phy_rddata_en[c]) begin
-      violation("rddata_en_missing", c, $sformatf(
-                "phy_rddata_en low in beat %0d of a read", beat.second));
+      if (!beat.cut)
+        violation("rddata_en_missing", c, $sformatf(
+                  "phy_rddata_en low in beat %0d of a read", beat.second));
     end else if (!rd_drop[c]) begin
       returns[c].push_back(answer);
+    end
+  endfunction
+
+  // A reset of the unit drops its sweep codes and read enables at once, which cuts off its reads in flight.
+  // Mission reads (RD) belong to the controller and keep every check.
+  function automatic void unit_reset();
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int i = 0; i < rd_due[c].size(); i++) begin
+        if (!rd_due[c][i].mission) rd_due[c][i].cut = 1'b1;
+      end
+      for (int i = 0; i < inflight[c].size(); i++) begin
+        if (!inflight[c][i].mission) inflight[c][i].reported = 1'b1;
+      end
     end
   endfunction
 

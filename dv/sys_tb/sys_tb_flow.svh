@@ -137,6 +137,7 @@
         read_rank(s, c, r, got);
         check_trained(s, c, r, steps, got);
         trained[s][c][r] = got;
+        if (steps[STEP_BASE]) for (int d = 0; d < 2; d++) trained_ps[s][c][r][d] = tb_sys.u_phy.dqs2dq_ps(c, r, d);
         if (steps[STEP_CBT]) mr12[s][c][r] = got.vref_ca;
         if (steps[STEP_WREYE]) mr14[s][c][r] = got.vref_dq;
         if (int'(st[9:8]) == s) begin

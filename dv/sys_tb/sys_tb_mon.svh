@@ -201,3 +201,16 @@
       reset_cycles = 0;
     end
   end
+
+  // the write eye's MR14 writes reach FSP-WR, which must be the set the DRAM works from
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (mc_phyupd_ack && phy_cmd_valid[c] && phy_prim[c] == '0 && phy_cmd[c] == CMD_MRW && phy_ma[c] == 6'd14) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (phy_cs[c][r] && fsp_wr[c][r] !== fsp_op[c][r])
+            tb_error($sformatf("MRW MR14 of the unit to ch%0d rank %0d with FSP-WR %b and FSP-OP %b", c, r,
+                               fsp_wr[c][r], fsp_op[c][r]));
+        end
+      end
+    end
+  end

@@ -27,6 +27,7 @@ module sys_tb_test;
 
   // training results as the unit reported them, per set point
   rank_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
+  real         trained_ps[NUM_SP][NUM_CH][NUM_RANKS][2];
   longint      train_cycles[NUM_SP];
   real         train_us[NUM_SP];
 
@@ -159,6 +160,7 @@ module sys_tb_test;
       r.rd_vref[l] = w[W_READ][8*(2+l)+:8];
       r.base[l] = w[W_DIE][32*l+:16];
       r.k[l] = w[W_DIE][32*l+16+:16];
+      r.osc_applied[l] = w[W_CA][24+16*l+:16];
     end
     r.vref_dq = w[W_READ][39:32];
     r.ca = w[W_CA][7:0];

@@ -35,21 +35,55 @@
     end
   endtask
 
-  // largest distance of each path's codes from the drifting truth
+  // Largest distance of each path's codes from the drifting truth. The write codes are also held to the
+  // rounds' arithmetic on the device's last count, within one code for a round caught between its count and
+  // its write. Against the eye, the linear K leaves m x (d - d0) / d codes (m the move in codes, d0 the
+  // delay at training, d now), which is taken off the write distance before the tolerance applies. The
+  // applied sum of word 7 only decides whether the last change was beyond the limit, and
+  // check_applied_sum holds it to the codes at the end of the test.
   task automatic check_tracking(int s, int tolerance, string what);
     rank_codes_t got;
+    logic [63:0] die;
+    logic [63:0] ca_word;
     real worst[3];
+    int worst_rounds;
     string path[3] = '{"write", "read", "gate"};
     worst = '{0.0, 0.0, 0.0};
+    worst_rounds = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         got = port_codes(c, r);
+        win_read(s, c, r, W_DIE, die);
+        win_read(s, c, r, W_CA, ca_word);
         for (int l = 0; l < LANES; l++) begin
           real gate;
+          int d;
+          int count;
+          longint target;
+          int applied;
+          real now_ps;
+          real linear;
+          d = cfg.byte_mode ? l : 0;
+          count = int'(tb_sys.u_phy.osc_value(c, r, d));
+          target = (longint'(die[32*l+16+:16]) * longint'(int'(die[32*l+:16]) - count)) >>> 12;
+
+          // a change beyond the limit is discarded, and the codes keep what was applied before
+          applied = int'($signed(ca_word[24+16*l+:16]));
+          if (target - applied > longint'(cfg.osc_limit) || applied - target > longint'(cfg.osc_limit)) target = applied;
+          now_ps = tb_sys.u_phy.dqs2dq_ps(c, r, d);
+          linear = abs_real((now_ps - trained_ps[s][c][r][d]) * (now_ps - trained_ps[s][c][r][d])
+                            / (now_ps * tb_sys.u_phy.code_delay_ps(s)));
           for (int b = 0; b < LANE_BITS; b++) begin
             real off;
-            off = abs_real(real'(got.wr_dq[l][b]) - tb_sys.u_phy.wr_centre(s, c, r, l, b));
+            int want;
+            int diff;
+            want = int'(trained[s][c][r].wr_dq[l][b]) + int'(target);
+            want = want < 0 ? 0 : want > 255 ? 255 : want;
+            diff = want - int'(got.wr_dq[l][b]);
+            if (diff < 0) diff = -diff;
+            if (diff > worst_rounds) worst_rounds = diff;
+            off = abs_real(real'(got.wr_dq[l][b]) - tb_sys.u_phy.wr_centre(s, c, r, l, b)) - linear;
             if (off > worst[0]) worst[0] = off;
             off = abs_real(real'(int'(got.rd_dqs[l]) + int'(got.rd_dq[l][b])) - tb_sys.u_phy.rd_centre(s, c, r, l, b));
             if (off > worst[1]) worst[1] = off;
@@ -61,6 +95,7 @@
     end
     for (int i = 0; i < 3; i++) figure($sformatf("tracking_%s_%s_sp%0d", path[i], what, s), longint'($ceil(worst[i])),
                                        tolerance);
+    figure($sformatf("tracking_rounds_%s_sp%0d", what, s), longint'(worst_rounds), 1);
   endtask
 
   // training of the three set points as the programming sequence orders it, each result in the switch scripts
@@ -187,6 +222,35 @@
              die[31:16], tb_sys.u_phy.osc_value(0, 0, 0));
   endtask
 
+  // with the rounds stopped, every write code of a set point is its trained value plus the lane's applied sum
+  task automatic check_applied_sum(int s, string what);
+    rank_codes_t got;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        read_rank(s, c, r, got);
+        for (int l = 0; l < LANES; l++) begin
+          for (int b = 0; b < LANE_BITS; b++) begin
+            int want;
+            want = int'(trained[s][c][r].wr_dq[l][b]) + int'($signed(got.osc_applied[l]));
+            if (want < 0) want = 0;
+            if (want > 255) want = 255;
+            if (int'(got.wr_dq[l][b]) != want)
+              tb_error($sformatf("%s: sp%0d ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus applied %0d",
+                                 what, s, c, r, l, b, got.wr_dq[l][b], trained[s][c][r].wr_dq[l][b],
+                                 $signed(got.osc_applied[l])));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic rounds_off();
+    cfg.osc_en = 0;
+    program_tracking(cfg);
+    trn_wait_low(ST_TRK_BUSY, 20000, "last tracking window", 16);
+  endtask
+
   // drift of tDQS2DQ, then tDQSCK, then both, under traffic with tracking
   task automatic test_sys_drift();
     real rates[3][2] = '{'{2.0, 0.0}, '{0.0, 1.0}, '{-1.5, -0.8}};
@@ -222,6 +286,8 @@
     if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("tracking raised errors: IRQ_STATUS %h", st));
     if (!st[IRQ_EV0+EV_ROUND]) tb_error("no oscillator round ended");
     round_budgets(first, "drift");
+    rounds_off();
+    check_applied_sum(0, "after the drift");
     if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
   endtask
 
@@ -284,6 +350,27 @@
     end
     background_stop();
     check_ports_trained(0, "after the resets of the unit");
+
+    // the first round after the last reset begins with a stop, whether that reset left the oscillator running or not
+    trn_write(R_IRQ_STATUS, 32'hffff_ffff);
+    cfg.osc_en = 1;
+    program_tracking(cfg);
+    trn_command(CMD_OSC_NOW);
+    begin
+      logic [31:0] st;
+      int polls;
+      polls = 0;
+      do begin
+        cycles(64);
+        trn_read(R_IRQ_STATUS, st);
+        polls++;
+      end while (!st[IRQ_EV0+EV_ROUND] && polls < 200);
+      if (!st[IRQ_EV0+EV_ROUND]) tb_error("no oscillator round ended after the resets of the unit");
+      if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("round after the resets raised errors: IRQ_STATUS %h", st));
+    end
+    cfg.osc_en = 0;
+    program_tracking(cfg);
+    check_ports_trained(0, "after the round that follows the resets");
     if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
   endtask
 
@@ -389,6 +476,8 @@
     if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("tracking raised errors: IRQ_STATUS %h", st));
     round_budgets(first, "random");
     switch_budgets(0, "random");
+    rounds_off();
+    for (int s = 0; s < NUM_SP; s++) check_applied_sum(s, "after the random phases");
     if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
   endtask
 

@@ -488,6 +488,9 @@ module tb_sys;
     .violations      (env_violations)
   );
 
+  // the unit's own reads in flight are cut off by its reset
+  always @(negedge trn_rst_n) u_phy.unit_reset();
+
   // The channel model has no controller-update handshake, so the testbench answers it here with the quiet
   // interface that the controller guarantees while the acknowledge is high.
   always @(posedge clk) begin

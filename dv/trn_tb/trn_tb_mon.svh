@@ -142,3 +142,48 @@
       end
     end
   end
+
+  // the write eye's MR14 writes reach FSP-WR, which must be the set the DRAM works from
+  int fsp_faults = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (mc_phyupd_ack && phy_cmd_valid[c] && phy_prim[c] == '0 && phy_cmd[c] == CMD_MRW && phy_ma[c] == 6'd14) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (phy_cs[c][r] && fsp_wr[c][r] !== fsp_op[c][r]) begin
+            fsp_faults++;
+            if (fsp_faults <= 5)
+              $error("MRW MR14 of the unit to ch%0d rank %0d with FSP-WR %b and FSP-OP %b", c, r, fsp_wr[c][r],
+                     fsp_op[c][r]);
+          end
+        end
+      end
+    end
+  end
+
+  // the first round after a reset of the unit stops the oscillator of its ranks before it starts it
+  logic [NUM_CH-1:0]                osc_stop_due;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0] osc_stopped;
+  bit osc_order_check = 0;
+  int osc_order_faults = 0;
+
+  always @(posedge clk) begin
+    if (trn_rst_n === 1'b0) begin
+      osc_stop_due <= '1;
+      osc_stopped <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (mc_phyupd_ack && osc_stop_due[c] && phy_cmd_valid[c] && phy_prim[c] == '0 && phy_cmd[c] == CMD_MPC) begin
+          if (phy_op[c] == MPC_OSC_STOP) osc_stopped[c] <= osc_stopped[c] | phy_cs[c];
+          if (phy_op[c] == MPC_OSC_START) begin
+            osc_stop_due[c] <= 1'b0;
+            if (osc_order_check && (phy_cs[c] & ~osc_stopped[c]) != '0) begin
+              osc_order_faults++;
+              if (osc_order_faults <= 5)
+                $error("first oscillator round after the reset starts ch%0d ranks %b without OSC_STOP", c, phy_cs[c]);
+            end
+          end
+        end
+      end
+    end
+  end

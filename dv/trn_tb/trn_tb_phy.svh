@@ -81,3 +81,6 @@
     .fsp_wr          (fsp_wr),
     .violations      (model_violations)
   );
+
+  // the unit's own reads in flight are cut off by its reset
+  always @(negedge trn_rst_n) u_phy.unit_reset();

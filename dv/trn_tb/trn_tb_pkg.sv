@@ -91,9 +91,9 @@ package trn_tb_pkg;
       c.sweep[s].min_width = 8;
       c.sweep[s].edge_zeros = 4;
     end
-    c.sp[0] = '{wrlat: 5, rddata_en: 8, rdlat: 4, mr2: 8'h3f, t_mrw: 5, t_mrr: 4, t_cmd: 4, t_wr_rd: 16,
+    c.sp[0] = '{wrlat: 5, rddata_en: 8, rdlat: 4, mr2: 8'h3f, t_mrw: 5, t_mrr: 4, t_cmd: 5, t_wr_rd: 16,
                 t_vref: 134, t_cbt: 134, t_wl: 16, t_osco: 22, guard: 168, osc_run: 512, osc_interval: 0, fsp: 0};
-    c.sp[1] = '{wrlat: 3, rddata_en: 4, rdlat: 3, mr2: 8'h1b, t_mrw: 3, t_mrr: 2, t_cmd: 2, t_wr_rd: 8,
+    c.sp[1] = '{wrlat: 3, rddata_en: 4, rdlat: 3, mr2: 8'h1b, t_mrw: 3, t_mrr: 2, t_cmd: 3, t_wr_rd: 8,
                 t_vref: 67, t_cbt: 67, t_wl: 8, t_osco: 11, guard: 84, osc_run: 256, osc_interval: 0, fsp: 1};
     c.sp[2] = '{wrlat: 2, rddata_en: 2, rdlat: 2, mr2: 8'h09, t_mrw: 2, t_mrr: 1, t_cmd: 2, t_wr_rd: 4,
                 t_vref: 34, t_cbt: 34, t_wl: 4, t_osco: 6, guard: 43, osc_run: 128, osc_interval: 0, fsp: 1};
@@ -108,7 +108,7 @@ package trn_tb_pkg;
     c.cbt_pat0 = 6'h2a;
     c.cbt_pat1 = 6'h15;
     c.lfsr_seed = 32'h1357_9bdf;
-    c.recenter_span = 8;
+    c.recenter_span = 32;
     c.osc_threshold = 1;
     c.osc_limit = 32;
     c.vote_threshold = 16;
@@ -198,6 +198,10 @@ package trn_tb_pkg;
 
   function automatic int abs_int(int x);
     return (x < 0) ? -x : x;
+  endfunction
+
+  function automatic real abs_real(real x);
+    return (x < 0.0) ? -x : x;
   endfunction
 
   function automatic int sat_code(int x);

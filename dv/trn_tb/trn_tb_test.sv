@@ -136,6 +136,7 @@ module trn_tb_test;
       r.rd_vref[l] = w[W_READ][8*(2+l)+:8];
       r.base[l] = w[W_DIE][32*l+:16];
       r.k[l] = w[W_DIE][32*l+16+:16];
+      r.osc_applied[l] = w[W_CA][24+16*l+:16];
     end
     r.vref_dq = w[W_READ][39:32];
     r.ca = w[W_CA][7:0];
@@ -178,6 +179,7 @@ module trn_tb_test;
       r.rd_vref[l] = c.def_rd_vref;
       r.base[l] = 0;
       r.k[l] = 0;
+      r.osc_applied[l] = 0;
       for (int b = 0; b < LANE_BITS; b++) begin
         r.rd_dq[l][b] = c.def_dq;
         r.wr_dq[l][b] = c.def_dq;
@@ -192,6 +194,7 @@ module trn_tb_test;
     r.vref_dq = '0;
     r.base = '0;
     r.k = '0;
+    r.osc_applied = '0;
     return r;
   endfunction
 
@@ -204,7 +207,8 @@ module trn_tb_test;
     run_test(test_name);
     cycles(20);
     errors += tb_trn_top.u_mc.errors + tb_trn_top.u_apb.errors + tb_trn_top.mission_mismatch + model_errors()
-              + tb_trn_top.reset_faults + tb_trn_top.apb_faults;
+              + tb_trn_top.reset_faults + tb_trn_top.apb_faults
+              + tb_trn_top.fsp_faults + tb_trn_top.osc_order_faults;
     $display("summary: %0d checks, %0d writes and %0d reads checked, %0d windows, %0d model violations",
              checks, tb_trn_top.u_mc.writes_done, tb_trn_top.u_mc.reads_checked, tb_trn_top.u_mc.windows,
              model_errors());

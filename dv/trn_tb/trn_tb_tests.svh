@@ -8,9 +8,6 @@
     cfg.def_rd_dqs = 0;
     cfg.def_dq = 125;
     cfg.def_wr_dqs = 64;
-    // the profile's mrw spacing, which the device applies to every mpc, is above the reset T_CMD
-    cfg.sp[0].t_cmd = 5;
-    cfg.sp[1].t_cmd = 3;
     cfg.sweep[STEP_CBT] = '{code_start: 60, code_end: 200, code_step: 1, vref_en: 1, vref_start: 30,
                             vref_end: 90, vref_step: 20, repeats: 1, min_width: 8, edge_zeros: 4,
                             edge_offset: 0};
@@ -32,6 +29,9 @@
   rank_codes_t prior[NUM_CH][NUM_RANKS];
 
   rank_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
+
+  // oscillator changes applied to each lane since its write codes were trained
+  int applied_ref[NUM_SP][NUM_CH][NUM_RANKS][LANES];
 
   // every stored code of a set point against what training left there
   task automatic check_kept(int s, string what);
@@ -66,6 +66,7 @@
       w[W_READ][8*(2+l)+:8] = r.rd_vref[l];
       w[W_DIE][32*l+:16] = r.base[l];
       w[W_DIE][32*l+16+:16] = r.k[l];
+      w[W_CA][24+16*l+:16] = r.osc_applied[l];
     end
     w[W_READ][39:32] = r.vref_dq;
     w[W_CA][7:0] = r.ca;
@@ -115,6 +116,7 @@
         read_rank(s, c, r, got);
         check_rank("training", s, c, r, (skipped[r] ? '0 : steps & applied), got, e);
         trained[s][c][r] = got;
+        for (int l = 0; l < LANES; l++) applied_ref[s][c][r][l] = e.codes.osc_applied[l];
         if (s == tb_trn_top.u_mc.sp) check_ports(c, r, got, "active codes");
         for (int l = 0; l < LANES; l++) begin
           eye_lanes[2*c+l] |= e.lane_err[l];
@@ -273,6 +275,8 @@
   // write tracking under drift of tDQS2DQ alone, with traffic
   task automatic test_osc_drift(logic [NUM_RANKS-1:0] ranks, bit byte_mode, real rate, int us, bit two_bases);
     int first;
+    logic [63:0] die_word[NUM_CH][NUM_RANKS];
+    real trained_ps[NUM_CH][NUM_RANKS][2];
     cfg.ranks = ranks;
     cfg.byte_mode = byte_mode;
     mission_cfg();
@@ -287,6 +291,13 @@
     end
     train_and_check(0, 6'h3f);
     set_k(0);
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        win_read(0, c, r, W_DIE, die_word[c][r]);
+        for (int d = 0; d < 2; d++) trained_ps[c][r][d] = tb_trn_top.u_phy.dqs2dq_ps(c, r, d);
+      end
+    end
     cfg.osc_en = 1;
     cfg.sp[0].osc_interval = 4;
     cfg.osc_threshold = 1;
@@ -301,12 +312,108 @@
     end
     for (int i = 0; i < us / 10; i++) begin
       traffic_for(int'(10000.0 / 1.875));
-      check_write_tracking(0, 3, $sformatf("after %0d us of drift", 10 * (i + 1)));
+      check_osc_tracking(die_word, trained_ps, $sformatf("after %0d us of drift", 10 * (i + 1)));
+      check_read_held(0, 0, $sformatf("after %0d us of drift", 10 * (i + 1)));
     end
     expect_errors('0, "write tracking");
     check_round_budget(0, first);
     if (tb_trn_top.u_mc.window_lens.size() - first < us / 4)
       fail($sformatf("only %0d tracking rounds in %0d us", tb_trn_top.u_mc.window_lens.size() - first, us));
+
+    // with the rounds stopped, every write code is its trained value plus the lane's applied sum
+    cfg.osc_en = 0;
+    program_tracking();
+    wait_idle(ST_TRK_BUSY, 4000, "last oscillator round", 8);
+    check_applied_sum(0, "after the drift");
+  endtask
+
+  // Write codes at set point 0 under tDQS2DQ drift, against two references. The rounds' arithmetic on the
+  // device's last count must match within one code, which covers a round caught between its count and its
+  // write. Against the eye, the linear K leaves m x (d - d0) / d codes (m the move in codes, d0 the delay at
+  // training, d now) on top of the three codes of lag and rounding, so that much more is allowed.
+  task automatic check_osc_tracking(logic [63:0] die_word[NUM_CH][NUM_RANKS], real trained_ps[NUM_CH][NUM_RANKS][2],
+                                    string what);
+    rank_codes_t got;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        got = port_codes(c, r);
+        checks++;
+        for (int l = 0; l < LANES; l++) begin
+          int d;
+          int base;
+          int k;
+          int count;
+          longint target;
+          real now_ps;
+          real moved;
+          int slack;
+          d = cfg.byte_mode ? l : 0;
+          base = int'(die_word[c][r][32*l+:16]);
+          k = int'(die_word[c][r][32*l+16+:16]);
+          count = int'(tb_trn_top.u_phy.osc_value(c, r, d));
+          target = (longint'(k) * longint'(base - count)) >>> 12;
+          now_ps = tb_trn_top.u_phy.dqs2dq_ps(c, r, d);
+          moved = (now_ps - trained_ps[c][r][d]) / tb_trn_top.u_phy.code_delay_ps(0);
+          slack = 3 + int'($ceil(abs_real(moved * (now_ps - trained_ps[c][r][d]) / now_ps)));
+          for (int b = 0; b < LANE_BITS; b++) begin
+            int want;
+            real centre;
+            want = sat_code(int'(trained[0][c][r].wr_dq[l][b]) + int'(target));
+            if (abs_int(int'(got.wr_dq[l][b]) - want) > 1)
+              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, the rounds give %0d (count %0d)", what,
+                             c, r, l, b, got.wr_dq[l][b], want, count));
+            centre = tb_trn_top.u_phy.wr_centre(0, c, r, l, b);
+            if (abs_int(int'(got.wr_dq[l][b]) - int'($floor(centre))) > slack)
+              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, eye centre now %0.1f, allowed %0d",
+                             what, c, r, l, b, got.wr_dq[l][b], centre, slack));
+          end
+        end
+      end
+    end
+  endtask
+
+  // codes that tracking must leave alone: write DQS always, and the read codes (within slack) and vref
+  task automatic check_read_held(int s, int slack, string what);
+    rank_codes_t got;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        got = port_codes(c, r);
+        checks++;
+        for (int l = 0; l < LANES; l++) begin
+          if (got.wr_dqs[l] !== trained[s][c][r].wr_dqs[l])
+            fail($sformatf("%s: ch%0d rank %0d lane %0d write DQS code %0d, trained %0d", what, c, r, l,
+                           got.wr_dqs[l], trained[s][c][r].wr_dqs[l]));
+          if (got.rd_vref[l] !== trained[s][c][r].rd_vref[l] || got.rd_dq[l] !== trained[s][c][r].rd_dq[l])
+            fail($sformatf("%s: ch%0d rank %0d lane %0d read deskew or vref moved", what, c, r, l));
+          if (abs_int(int'(got.rd_dqs[l]) - int'(trained[s][c][r].rd_dqs[l])) > slack)
+            fail($sformatf("%s: ch%0d rank %0d lane %0d read DQS code %0d, trained %0d", what, c, r, l,
+                           got.rd_dqs[l], trained[s][c][r].rd_dqs[l]));
+        end
+      end
+    end
+  endtask
+
+  task automatic check_applied_sum(int s, string what);
+    rank_codes_t got;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        read_rank(s, c, r, got);
+        checks++;
+        for (int l = 0; l < LANES; l++) begin
+          for (int b = 0; b < LANE_BITS; b++) begin
+            int want;
+            want = sat_code(int'(trained[s][c][r].wr_dq[l][b]) + int'($signed(got.osc_applied[l])));
+            if (int'(got.wr_dq[l][b]) != want)
+              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus applied %0d", what,
+                             c, r, l, b, got.wr_dq[l][b], trained[s][c][r].wr_dq[l][b],
+                             $signed(got.osc_applied[l])));
+          end
+        end
+      end
+    end
   endtask
 
   // read tracking under drift of tDQSCK alone, with traffic
@@ -328,14 +435,44 @@
     for (int i = 0; i < us / 10; i++) begin
       traffic_for(int'(10000.0 / 1.875));
       check_read_tracking(0, 3, $sformatf("after %0d us of drift", 10 * (i + 1)));
+
+      // the phase detector stays balanced, so the data loop only dithers around the trained code
+      check_read_held(0, 1, $sformatf("after %0d us of drift", 10 * (i + 1)));
     end
     expect_errors('0, "read tracking");
+    checks++;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (abs_int(int'(tb_trn_top.phy_gate_code[c][0][l]) - int'(trained[0][c][0].gate[l])) < 4)
+          fail($sformatf("ch%0d lane %0d gate moved only from %0d to %0d under tDQSCK drift", c, l,
+                         trained[0][c][0].gate[l], tb_trn_top.phy_gate_code[c][0][l]));
+      end
+    end
+  endtask
+
+  function automatic int sat_applied(int v);
+    if (v > 32767) return 32767;
+    if (v < -32768) return -32768;
+    return v;
+  endfunction
+
+  // applied sums of word 7 against the reference
+  task automatic check_applied(int s, int c, int r, logic [63:0] ca_word, string what);
+    for (int l = 0; l < LANES; l++) begin
+      int seen;
+      seen = int'($signed(ca_word[24+16*l+:16]));
+      checks++;
+      if (seen != applied_ref[s][c][r][l])
+        fail($sformatf("%s: ch%0d rank %0d lane %0d applied sum %0d, expected %0d", what, c, r, l, seen,
+                       applied_ref[s][c][r][l]));
+    end
   endtask
 
   // one oscillator round, checked against the arithmetic of the specification
   task automatic osc_round(int s, logic [NUM_ERR-1:0] expected_errors, string what);
     rank_codes_t old_codes[NUM_CH][NUM_RANKS];
     logic [63:0] die_word[NUM_CH][NUM_RANKS];
+    logic [63:0] ca_word;
     logic [31:0] counts;
     logic [31:0] st;
     logic [NUM_ERR-1:0] errs;
@@ -345,6 +482,8 @@
         if (!cfg.ranks[r]) continue;
         old_codes[c][r] = port_codes(c, r);
         win_read(s, c, r, W_DIE, die_word[c][r]);
+        win_read(s, c, r, W_CA, ca_word);
+        check_applied(s, c, r, ca_word, $sformatf("%s, before the round", what));
       end
     end
     irq_clear();
@@ -369,6 +508,7 @@
           int count;
           int base;
           int k;
+          longint target;
           longint change;
           count = int'(counts[16*l+:16]);
           base = int'(die_word[c][r][32*l+:16]);
@@ -382,7 +522,8 @@
             errs[ERR_OSC_COUNT] = 1;
             continue;
           end
-          change = (longint'(k) * longint'(base - count)) >>> 12;
+          target = (longint'(k) * longint'(base - count)) >>> 12;
+          change = target - longint'(applied_ref[s][c][r][l]);
           if (abs_int(int'(change)) > int'(cfg.osc_limit)) begin
             errs[ERR_OSC_LIMIT] = 1;
             continue;
@@ -394,8 +535,9 @@
             if (v != sat_code(v)) errs[ERR_CLAMP] = 1;
             want.wr_dq[l][b] = CODE_W'(sat_code(v));
           end
-          $display("%s: ch%0d rank %0d lane %0d base %0d count %0d k %0d change %0d", what, c, r, l, base, count, k,
-                   change);
+          applied_ref[s][c][r][l] = sat_applied(applied_ref[s][c][r][l] + int'(change));
+          $display("%s: ch%0d rank %0d lane %0d base %0d count %0d k %0d target %0d change %0d", what, c, r, l, base,
+                   count, k, target, change);
         end
         got = port_codes(c, r);
         checks++;
@@ -404,6 +546,8 @@
           show_codes("seen", got);
           show_codes("expected", want);
         end
+        win_read(s, c, r, W_CA, ca_word);
+        check_applied(s, c, r, ca_word, $sformatf("%s, after the round", what));
       end
     end
     if (errs !== expected_errors)
@@ -908,6 +1052,39 @@
     traffic_for(4000);
   endtask
 
+  // oscillator stop at the first round after a reset of the unit, inside a round and outside one
+  task automatic test_osc_stop_first();
+    tb_trn_top.osc_order_check = 1;
+    cfg.ranks = 2'b11;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    set_k(0);
+    cfg.osc_en = 1;
+    program_tracking();
+    osc_round(0, '0, "first tracking round");
+
+    // a reset in the oscillator's run leaves it running in the device
+    irq_clear();
+    command(CMD_OSC_NOW);
+    wait (tb_trn_top.mc_phyupd_ack === 1'b1);
+    cycles(int'(cfg.sp[0].guard) + 100);
+    unit_reset(4, 0, 0, "reset inside a round");
+    check_reset_values();
+    reprogram();
+    program_tracking();
+    wait_idle(ST_FC_BUSY, 2000, "recovery", 8);
+    osc_round(0, '0, "first round after a reset inside a round");
+
+    // a reset between rounds leaves every oscillator idle, and the stop must be harmless
+    unit_reset(4, 0, 0, "reset between rounds");
+    reprogram();
+    program_tracking();
+    wait_idle(ST_FC_BUSY, 2000, "recovery", 8);
+    osc_round(0, '0, "first round after a reset between rounds");
+    traffic_for(2000);
+  endtask
+
   task automatic test_reset_switch();
     bit done;
     mission_cfg();
@@ -1288,7 +1465,7 @@
 
     rows.push_back('{R_TRAIN, 32'h0013_303f, 32'h0013_333f});
     rows.push_back('{R_DEV, 32'h0000_0001, 32'h0000_0013});
-    rows.push_back('{R_TRK_CTRL, 32'h0000_0800, 32'h0000_ff3f});
+    rows.push_back('{R_TRK_CTRL, 32'h0000_2000, 32'h0000_ff3f});
     rows.push_back('{R_TRN_DEADLINE, 32'h0100_0000, 32'hffff_ffff});
     rows.push_back('{R_TRK_DEADLINE, 32'h0040_1000, 32'h00ff_ffff});
     rows.push_back('{R_OSC_LIMIT, 32'h0020_0001, 32'h0fff_0fff});
@@ -1419,6 +1596,7 @@
       "two_dies": test_osc_drift(2'b01, 1, 1.0, 60, 1);
       "dqsck_drift": test_dqsck_drift(0.5, 100);
       "osc_rounds": test_osc_rounds();
+      "osc_stop_first": test_osc_stop_first();
       "err_eye": test_err_eye();
       "err_edge": test_err_edge();
       "err_timeout": test_err_timeout();

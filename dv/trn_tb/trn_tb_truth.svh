@@ -151,6 +151,11 @@
         if (e.wr_err[l][b]) e.lane_err[l] = 1;
         else e.codes.wr_dq[l][b] = CODE_W'(eb.centre);
       end
+
+      // a trained write of a lane's wr_dq starts its oscillator sum again
+      for (int b = 0; b < LANE_BITS; b++) begin
+        if (!e.wr_err[l][b]) e.codes.osc_applied[l] = '0;
+      end
     end
   endfunction
 
@@ -242,6 +247,12 @@
     if (steps[STEP_GATE]) ref_edge(STEP_GATE, s, c, r, e);
     if (steps[STEP_RDEYE]) ref_rdeye(s, c, r, e.codes, e);
     if (steps[STEP_WREYE]) ref_wreye(s, c, r, e.codes, e);
+    if (steps[STEP_BASE]) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (tb_trn_top.u_phy.u_phy.osc_fault[c][r][cfg.byte_mode ? l : 0] == trn_phy_pkg::OSC_NORMAL)
+          e.codes.osc_applied[l] = '0;
+      end
+    end
     return e;
   endfunction
 

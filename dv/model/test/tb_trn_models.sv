@@ -565,6 +565,20 @@ module tb_trn_models;
     check(count1 == int'($floor(run_ns * 1000.0 / 1200.0)), $sformatf(
           "die 1 count %0d after %0.3f ns at 600 ps", count1, run_ns));
 
+    // a stop of the idle oscillator
+    begin
+      int earlier;
+      int again0;
+      int again1;
+      wait_cycles(SETTLE);
+      earlier = u_env.count_of("osc_state");
+      send(c, CMD_MPC, r, 0, MPC_OSC_STOP);
+      wait_cycles(SETTLE);
+      read_count(c, r, again0, again1);
+      check(u_env.count_of("osc_state") == earlier, "a stop of the idle oscillator was reported");
+      check(again0 == count0 && again1 == count1, "a stop of the idle oscillator changed the counts");
+    end
+
     // stopped by the mr23 timer, 40 x 16 dram clocks of a quarter controller cycle
     mrw(c, r, 23, 40);
     send(c, CMD_MPC, r, 0, MPC_OSC_START);
@@ -852,16 +866,16 @@ module tb_trn_models;
     u_env.set_dqsck_drift(c, r, 0.0);
     step = u_env.dqsck_ps(c, r) / u_env.code_delay_ps(0);
     check(step > 10.0, $sformatf("tDQSCK drift moved %0.2f codes", step));
-    check(absolute(u_env.rd_centre(0, c, r, 0, 0) - read0 - step) < 0.001,
-          "read eye did not follow tDQSCK");
+    check(u_env.rd_centre(0, c, r, 0, 0) == read0, "read eye moved with tDQSCK by default");
     check(absolute(u_env.gate_arrival(0, c, r, 1) - arrival0 - step) < 0.001,
           "gate did not follow tDQSCK");
     check(absolute(
           u_env.gate_arrival(1, c, r, 1) - arrival1 - u_env.dqsck_ps(c, r) / u_env.code_delay_ps(1)
           ) < 0.001, "gate of set point 1 did not follow tDQSCK in its own codes");
-    u_env.set_dqsck_moves_rd_eye(1'b0);
-    check(u_env.rd_centre(0, c, r, 0, 0) == read0, "read eye moved with the knob off");
     u_env.set_dqsck_moves_rd_eye(1'b1);
+    check(absolute(u_env.rd_centre(0, c, r, 0, 0) - read0 - step) < 0.001,
+          "read eye did not follow tDQSCK with the knob on");
+    u_env.set_dqsck_moves_rd_eye(1'b0);
   endtask
 
   task automatic test_pll();
