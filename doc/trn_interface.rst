@@ -251,9 +251,10 @@ If ``mc_phyupd_ack`` falls while ``mc_phyupd_req`` is high (the controller's scr
 controller was reset), the unit issues no command from the next cycle on and gives the bus back at once. The
 command group belongs to the controller again by the second cycle after the first cycle in which the
 acknowledge is low. The unit's read data that is still due is taken by the unit and never passed to the
-controller, and its write data that is already due is still driven. The sweep codes of the step in progress
-stay on the code outputs until that read data has returned or timed out, so no read code changes under a read
-in flight. The unit then drops ``mc_phyupd_req``,
+controller, and its write data that is already due is still driven. The sweep codes leave the code outputs
+with the bus, because the controller may send traffic to the rank under training at once. The unit's own reads
+still in flight can therefore see their codes change, which does no harm because their results are dropped.
+The unit then drops ``mc_phyupd_req``,
 reports the WITHDRAW error and ends the training start or tracking operation as a deadline does.
 
 Frequency change
