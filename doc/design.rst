@@ -133,7 +133,7 @@ The pick stage also masks candidates by these rules:
   would restart tRTRS.
 * A best-effort CAS waits while an over-age entry waits on its bank.
 * A PRE waits while unblocked high-priority row hits remain on its bank.
-* A best-effort PRE waits while row hits of the current turn remain on its bank.
+* A best-effort PRE waits while row hits of its own queue remain on its bank.
 * A forced refresh holds new ACTs and CAS off the banks it needs.
 * A forced MR4 poll holds every CAS and forward of the channel and every command to its rank, once the
   eligibility stage shows its rank awake and free of rank timers. Each write would restart tWTR, so a write
@@ -158,10 +158,15 @@ The bound of the specification allows for these, and the ``sched_hp`` proofs che
 In all-bank refresh mode a high-priority read can also wait for one REFab and the PREab before it. That REFab
 was either picked no later than the cycle in which the rules above first see the read, or forced in the second
 half of its refresh interval (see Refresh and power). tRFCab is longer than the per-bank refresh that the bound
-allows for, so in this mode the bound of the specification can be missed by up to the time that this REFab and
-its PREab take. More REFabs can stand in front of the read only while the debt of its rank is above the
-postpone limit, as after ``POSTPONE_MAX`` is lowered below the debt, or while a switch waits for the ranks to
-pay down to their targets.
+of the requirement allows for, so the specification states the all-bank bound with tRFCab instead. A second
+REFab of the rank waits for the read (see Refresh and power), except while a switch waits for the ranks to pay
+down to their targets.
+
+The rule that holds a best-effort PRE for row hits looks only at the hits of the PRE's own queue. A best-effort
+entry's PRE is taken only in its own queue's turn, as a row command of that turn, and in the other turn only
+high-priority and over-age entries of the queue are taken, which the rule exempts. The hits of the other queue
+(a read PRE beside write hits, or a write PRE beside read hits) could therefore never change a pick at any
+queue size, and they are not kept.
 
 Read and write turns count only unblocked entries. A write turn starts when a promoted write is ready, which
 goes ahead of high-priority reads because a high-priority read waits on it, or when no urgent read is ready
@@ -208,8 +213,16 @@ refresh, because an MRR can wait long for the data bus under a stream of writes.
 In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
 half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the
 middle of the interval, which leaves half an interval for it to issue before the next expiry would take the
-debt past the limit. A debt above the limit and a switch wait force the refresh at once, and per-bank mode
-keeps a forced REFpb away from high-priority banks instead.
+debt past the limit. A switch wait forces the refresh at once, and per-bank mode keeps a forced REFpb away from
+high-priority banks instead.
+
+Each rank also counts down a hold window from every REFab, of tRFCab + tRC + 16 cycles, registered once per
+channel from the active timing bank. While the window runs, any forced refresh of the rank waits as long as a
+high-priority request is queued on it, so a read that met the REFab is served before the next one. A debt above
+the limit, as after ``POSTPONE_MAX`` is lowered, is then paid one REFab per window while high-priority reads
+keep arriving. The window holds a refresh only while the debt is below 8, the device's own postpone limit, or
+is 8 in the first half of the interval, so the debt never passes 8 even with a window longer than the
+interval.
 
 The device may report a hotter MR4 code at any poll, and the scheduler cannot know it before the data is back.
 The refresh unit therefore asks for derating from the first poll request until the results of the rank's
@@ -299,26 +312,26 @@ distribution tree lies on those paths.
 
 The synthesis constraints keep 150 ps of the cycle for placement and routing on top of the clock's own 50 ps
 uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` meets it with
-37 ps to spare, with 442,180 cells, 84,226 of them registers, and 61,903 um2. That build trades spare time for
+11 ps to spare, with 435,915 cells, 84,198 of them registers, and 61,349 um2. That build trades spare time for
 area, so the small spare figure is expected.
 
 The table lists the ten latest paths of that estimate (wires, clock tree and port buffers estimated before
 placement), with their slack beyond the 150 ps reserve, as ``make synth`` writes them to
 ``$(BUILD)/synth/paths.txt``. The estimate lists at most four paths of each kind (input to register, register
-to register, register to output and input to output). Four register-to-register and four input-to-output
-paths are among the ten, so a fifth path of either kind with less slack than the tenth would not appear.
+to register, register to output and input to output). Four register-to-register paths are among the ten, so a
+fifth path of that kind with less slack than the tenth would not appear.
 
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   ``rst_n``                                      front end, ``s_axi_wready[0]``                 37
-2   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   39
-3   ``s_axi_wvalid[1]``                            front end, ``s_axi_wready[1]``                 40
-4   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   40
-5   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                40
-6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   41
-7   ``rst_n``                                      front end, ``s_axi_rvalid[0]``                 46
-8   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   53
-9   ``rst_n``                                      data path, write buffer data register (ch0)    82
-10  ``s_axi_araddr`` of port 0                     front end, reorder slot use                    86
+1   scheduler, eligibility stage (ch1)             scheduler, pick stage high-priority ACT flag   11
+2   scheduler, eligibility stage (ch1)             command queue, write entry dependencies (ch1)  15
+3   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
+4   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   16
+5   ``s_axi_arsize`` of port 1                     front end, reorder slot use                    25
+6   ``rst_n``                                      front end, ``s_axi_arready[1]``                27
+7   command queue, write entry busy flags (ch0)    front end, ``s_axi_wready[0]``                 30
+8   command queue, write entry busy flags (ch0)    front end, ``s_axi_wready[2]``                 31
+9   ``rst_n``                                      scheduler, ``phy_cmd_valid[1]``                33
+10  ``rst_n``                                      scheduler, ``phy_cmd_valid[0]``                33
 === ============================================== ============================================== ==========

@@ -276,6 +276,12 @@ A high-priority read completes within its unloaded latency plus tRC, tRFCpb and 
 best-effort load, in per-bank refresh mode. Excluded from that bound are: a high-priority read that shares its
 ID with an older best-effort read, self-refresh exit, and a frequency switch.
 
+In all-bank refresh mode a REFab of the read's rank that started before the read was seen can still stand in
+front of it, so the bound there is its unloaded latency plus tRC, tRFCab and 16 cycles, with the same
+exclusions. It holds while the rank's refresh interval after MR4 scaling is at least twice tRFCab + tRC + 16
+cycles, which every set point of the test plan's profile meets at every MR4 rate. The read then waits for one
+REFab of its rank at most (see `Refresh`_).
+
 When R data of several IDs is ready on a port, high-priority reads are sent first and the others in round
 robin. R changes to another ID only at a 32-byte address boundary, for error bursts as well as for data.
 
@@ -702,6 +708,13 @@ until the debt reaches ``POSTPONE_MAX``, when it becomes forced, and is pulled i
 down to a debt of -``PULLIN_MAX``. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
 the debt above ``POSTPONE_MAX``. In all-bank mode a refresh whose debt equals ``POSTPONE_MAX`` is not forced
 while a high-priority request is queued for the rank, until the middle of the refresh interval.
+
+In all-bank mode a forced refresh also waits while a high-priority request is queued for the rank within
+tRFCab + tRC + 16 cycles of the rank's last REFab, as long as the debt is below 8, or is 8 and the refresh
+interval is in its first half. The debt therefore never passes 8, the device's own postpone limit. Debt above
+``POSTPONE_MAX``, as after a write that lowers it, is paid one REFab at a time, each at the end of the previous
+REFab's window or as soon as no high-priority request is queued for the rank. Forced refreshes raised by a
+waiting switch (see `Switch dispatch`_) do not wait.
 
 In per-bank mode each bank is refreshed once per round of eight. An owed REFpb that is not yet forced goes to
 a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,

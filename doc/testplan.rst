@@ -144,11 +144,11 @@ one and SEQ_FAULT must be clear. REF_OVERDUE is not checked, because a write tha
 the debt raises it as specified.
 
 Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, two rows run
-``regress_write_stream`` in per-bank refresh mode, and one row runs ``regress_hp_all_bank`` (see
-`High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``) outside CI, ``JOBS`` at a time, and
-prints one line with the number of seeds that passed and the seeds that failed. Seed *n* runs combination *n*
-mod 24, so every combination gets eight or nine seeds. Its logs are in ``build/regress``. MR4 rate changes, PHY and controller updates and resets are
-left to their directed tests.
+``regress_write_stream`` in per-bank refresh mode, and two rows run ``regress_hp_all_bank`` and
+``regress_hp_all_bank_refab`` (see `High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``)
+outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that passed and the seeds that
+failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or nine seeds. Its logs are in
+``build/regress``. MR4 rate changes, PHY and controller updates and resets are left to their directed tests.
 
 High-priority bound
 ~~~~~~~~~~~~~~~~~~~
@@ -178,6 +178,11 @@ all-bank mode when the checker is turned on with ``+HP_BOUND``. The ``regress`` 
 without deciding. The test ``regress_hp_all_bank`` runs the same stimulus in all-bank refresh mode with the
 figure deciding against the same limit, because the requirement asks for the bound under any best-effort
 load. Its row runs the combination and seed of ``make regress`` seed 27 (set point 0, byte mode, one rank).
+
+In all-bank mode every run also prints the worst probe against the all-bank bound of the specification, its
+unloaded latency plus tRC, tRFCab and 16 cycles, as ``regress_hp_latency_spN_all_bank_refab``. The test
+``regress_hp_all_bank_refab`` runs the stimulus of ``regress_hp_all_bank`` with that figure deciding, and its
+row has the same seed and plusargs. Its list of probes past the bound is taken against the all-bank bound.
 
 For every probe past its bound the test prints a line with its channel, rank and bank, a cause and the
 commands of its channel from tRFCab before its AR handshake to its last R beat. ACT, PRE and CAS commands are
@@ -234,6 +239,173 @@ Corner cases
 * a switch faults with the buses kept while another switch request waits, and a recovery script runs
 * ``TRAFFIC_EN`` is cleared to rewrite the active timing bank while refresh and polling go on
 * the cases of the design review table
+
+Training unit
+-------------
+
+The training unit has a top-level testbench of its own (``dv/trn_tb``). It contains an APB bus-functional
+model, a controller-side model that sends traffic, serves the PHY-update and frequency-change handshakes and
+checks every read, the PHY channel model and one device model per channel (see the Queue models document,
+section Training models). Expected codes come from the channel model's true eye centres and edges and from a reference
+model written from the training unit interface specification, never from the design. The system testbench
+(``dv/sys_tb``) runs the controller and the unit together with the same models, the controller's reference
+model and its boot image. The command engine with its comparator, the eye finder, the code store, the mux, the
+tracker and the registers have unit testbenches. The unit's bench binds every checker of ``rtl/fly_trn_chk.f``,
+each unit testbench the checker of its unit, and the system bench the controller's checkers only. ``make test``
+runs the rows of ``dv/trn_tb/list.txt``, ``dv/sys_tb/list.txt`` and the ``trn_*``, ``trk_*`` and
+``trn_model_*`` rows of ``dv/unit/list.txt``.
+
+Tests
+~~~~~
+
+============================================ ===================================================================
+Test                                         Content
+============================================ ===================================================================
+``trn_bringup``, ``trn_powerup``             default fill, first frequency change and every step of set point 0,
+                                             the trained codes against the truth and the reference, at the ports
+                                             too
+``trn_train3_*``                             the three set points, CBT of each before the switch to it and the
+                                             other steps after it, in four rows with one or two ranks of x16 or
+                                             byte-mode dies
+``trn_vref``                                 Vref sweeps of every step that has one, the chosen Vref against the
+                                             reference and the model's best
+``trn_edges``                                write leveling and gate training with several clock periods in the
+                                             sweep, at every phase against the sweep start
+``trn_apb_regs``                             register map, reset values, reserved bits, refused and unmapped
+                                             accesses
+``trn_err_eye``, ``trn_err_edge``            a closed eye on one read and one write bit, a sweep without an edge
+                                             on a lane of each edge step
+``trn_err_timeout``                          read data and samples that never return, after which the step
+                                             stops, writes nothing and ends the start
+``trn_err_deadline``                         a training window cut by its deadline, drained and released, with
+                                             nothing written by the cut step
+``trn_err_trk_deadline``                     a tracking window cut by its deadline, which writes no result
+``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
+                                             boundary with no error
+``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
+``trn_osc_rounds``                           oscillator arithmetic, limit, bad counts and clamping, one round at
+                                             a time
+``trn_osc_drift``, ``trn_osc_drift_byte``    write tracking under drift of tDQS2DQ alone, with traffic, x16 and
+                                             byte mode
+``trn_two_dies``                             two dies of different base delays drifting together
+``trn_round_budgets``                        oscillator rounds at every set point, both channels and ranks,
+                                             against the ownership budget
+``trn_osc_stop_first``                       the oscillator stop of the first round after a reset of the unit,
+                                             inside and outside a round
+``trn_dqsck_drift``                          read tracking under drift of tDQSCK alone, with traffic
+``trn_read_windows``                         read tracking under long read bursts, so that steps wait for a gap
+                                             and read-step windows are needed
+``trn_recenter``, ``trn_recenter_span8``     a re-centring pass after a small move of the read eyes, with a wide
+                                             span and with a span of 8 (a known issue)
+``trn_guard_*``                              a PHY-update script that pays a REFab, a PREab or both just before
+                                             its acknowledge, with the device model checking the unit's first
+                                             command
+``trn_sr_round``                             a round while a rank is in self-refresh leaves it out, and its exit
+                                             brings a round of its own
+``trn_withdraw``                             the controller withdraws its acknowledge in a training window
+``trn_fc_withdraw``                          a frequency change withdrawn at several points returns to the old
+                                             set point
+``trn_reset_traffic``                        a reset of the unit alone under traffic with tracking running, and
+                                             an APB and a controller access in the first cycle after it
+``trn_reset_window``                         resets of the unit in a window
+``trn_reset_switch``                         resets of the unit at several points of a frequency change
+``trn_reset_cbt``                            a reset of the unit in command-bus training of another set point
+``trn_mc_reset``                             a reset of the controller in a window and under traffic
+``trn_random_delays``                        backpressure and random delays on every handshake, with switches,
+                                             rounds and traffic
+``sys_bringup``                              power-up, set point 0 trained in every step, traffic from all three
+                                             ports
+``sys_train3``                               three set points trained, their Vrefs placed in the switch scripts,
+                                             switches between every pair idle and under traffic
+``sys_drift``                                drift of tDQS2DQ, then tDQSCK, then both, under traffic with
+                                             tracking
+``sys_trn_reset``                            a reset of the unit alone under traffic, with an access on both
+                                             buses in the first cycle after it
+``sys_mc_reset``                             a reset of the controller alone while the unit tracks, then
+                                             initialization again and traffic
+``sys_random``                               random drift, traffic and switch times over three trained set
+                                             points
+============================================ ===================================================================
+
+The unit testbench rows are these:
+
+============================================ ===================================================================
+Rows                                         Content
+============================================ ===================================================================
+``trn_regs``                                 register map and header offsets against the tables of the
+                                             specification, code window against a store model with random delays
+``trn_cmd_*``                                the command engine and comparator together, with operations,
+                                             read-eye and write-eye points, samples, a full expectation FIFO,
+                                             timeouts, reset and random operations
+``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
+                                             minimum width, never passing, CA, edges early, missing and
+                                             saturated, Vref choice, code step, read DQS split, abort, reset and
+                                             random steps, each against a reference function
+``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
+                                             trial codes against a byte image of the RAM and active registers,
+                                             and resets
+``trn_mux_random``                           the mux with random traffic on both sides, windows and withdrawals
+                                             against a reference owner
+``trk_osc_*``                                oscillator arithmetic, bad counts, limit, threshold, k of zero, x16
+                                             and byte mode, two dies, base rounds, clamping, aborts and steady
+                                             drift
+``trk_sr_*``, ``trk_sp_change``              rank state and requests after an exit, and a change of set point
+                                             under pending steps
+``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, cut and
+                                             withdrawn windows, votes during ownership
+``trk_mc_reset``, ``trk_unit_reset``         resets of the controller and of the unit in mid-round and with
+                                             steps pending
+``trk_interval``, ``trk_requests``           the round interval and its restarts, requests merged into a round
+``trk_random``                               random rounds, votes and windows
+``trn_model_*``                              self-tests of the PHY channel model and the device model's training
+                                             features
+============================================ ===================================================================
+
+Cover points
+~~~~~~~~~~~~
+
+The training unit's benches have no cover points yet, and ``make coverage`` does not yet run them. The proofs'
+reach tasks (see the Formal proofs document) and the cover property of ``fly_trn_track_sva`` show that the
+proved cases are reached.
+
+Budgets
+~~~~~~~
+
+=========================== ========================================== =========================================
+Budget                      Limit                                      Measured by
+=========================== ========================================== =========================================
+mission path                no added cycle on any group                every ``trn_*`` row of the unit's bench
+                                                                       (``mission path:`` line, any difference
+                                                                       is an error) and every ``sys_*`` row
+                                                                       (``mission_added_cycles``)
+tracking round ownership    ``GUARD`` + ``OSC_RUN`` + ``T_OSCO`` + 64  ``trn_round_budgets``, ``trn_osc_drift``,
+                            cycles from the acknowledge to the fall of ``trn_osc_drift_byte``, ``trn_two_dies``
+                            the request                                and ``trn_guard_*`` (``tracking window``
+                                                                       lines), every ``sys_*`` row with rounds
+                                                                       (``osc_round_window_*``)
+frequency change            128 cycles of the unit's own, the PLL      ``sys_bringup``, ``sys_train3``,
+                            handshake left out                         ``sys_mc_reset`` and the other ``sys_*``
+                                                                       rows with switches
+                                                                       (``fc_unit_cycles_*``). The unit's bench
+                                                                       prints ``frequency change:`` lines but
+                                                                       does not decide on them.
+training accuracy           with a code step of one, every eye code    every trained rank of ``trn_bringup``,
+                            within one code of the channel model's     ``trn_train3_*``, ``trn_edges``,
+                            centre (eyes of 8 codes or more), every    ``trn_vref``, ``trn_random_delays``,
+                            edge code within one code of the model's   ``sys_bringup`` and ``sys_train3``
+                            edge plus ``EDGE_OFFSET``
+window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err_deadline`` and
+                            the acknowledge                            ``trn_err_trk_deadline`` (``window of``
+                                                                       lines)
+read-tracking step          applied within ``GAP_TIMEOUT`` or a        ``trk_step_gap``, ``trk_step_window``
+                            read-step window requested                 and ``trn_read_windows``
+withdrawal                  owner back by the second cycle after the   not measured by a test yet
+                            acknowledge falls
+code window access          ``WIN_BUSY`` low within 256 cycles         not measured yet. The benches wait up to
+                                                                       400 cycles.
+=========================== ========================================== =========================================
+
+``make test`` runs all of these, and the figures are read from the lines named in the table.
 
 Known issues
 ------------

@@ -26,9 +26,11 @@ module fly_refresh
   localparam int UNIT_SHIFT = 4;
   localparam int WINDOW_W = 11;
   localparam logic [WINDOW_W-1:0] SWITCH_SLACK = WINDOW_W'(128);
+  localparam logic [WINDOW_W-1:0] REFAB_SLACK = WINDOW_W'(16);
   localparam int SETTLE_W = 3;
   localparam int FLIGHT_W = 3;
-  localparam logic [LIMIT_W-1:0] POSTPONE_CAP = LIMIT_W'(8);
+  localparam int DEVICE_POSTPONE = 8;
+  localparam logic [LIMIT_W-1:0] POSTPONE_CAP = LIMIT_W'(DEVICE_POSTPONE);
   localparam logic signed [DEBT_W-1:0] STATUS_DEBT_TOP = DEBT_W'(7);
   localparam logic signed [DEBT_W-1:0] STATUS_DEBT_BOTTOM = -DEBT_W'(8);
 
@@ -53,6 +55,7 @@ module fly_refresh
   logic        [NUM_RANKS-1:0]             poll_pending;
   logic        [NUM_RANKS-1:0]             rank_ready;
   logic        [ WINDOW_W-1:0]             switch_window;
+  logic        [ WINDOW_W-1:0]             refab_window;
   logic        [ SETTLE_W-1:0]             settle_q;
   logic                                    switch_ok_q;
   logic        [     SP_W-1:0]             active_sp_q;
@@ -114,6 +117,15 @@ module fly_refresh
       switch_window <= WINDOW_W'(cfg.tim.rfc_ab) + SWITCH_SLACK;
     end else begin
       switch_window <= WINDOW_W'(cfg.tim.xsr) + SWITCH_SLACK;
+    end
+  end
+
+  // hold window after a refab, for the high-priority reads that waited on it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refab_window <= '0;
+    end else begin
+      refab_window <= WINDOW_W'(cfg.tim.rfc_ab) + WINDOW_W'(cfg.tim.rc) + REFAB_SLACK;
     end
   end
 
@@ -179,9 +191,10 @@ module fly_refresh
     assign poll_hold[r] = poll_asked || poll_asked_q[r] || (poll_flight_q[r] != '0);
 
     fly_refresh_rank #(
-        .DEBT_W  (DEBT_W),
-        .DEBT_MAX(DEBT_MAX),
-        .IDLE_W  (IDLE_W)
+        .DEBT_W    (DEBT_W),
+        .DEBT_MAX  (DEBT_MAX),
+        .IDLE_W    (IDLE_W),
+        .DEVICE_MAX(DEVICE_POSTPONE)
     ) u_rank (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -196,6 +209,7 @@ module fly_refresh
         .sr_req          (cfg.cfg.sr_req[r]),
         .switch_window   (switch_window),
         .switch_wait     (status.switch_wait),
+        .refab_window    (refab_window),
         .interval_end    (sp_changed),
         .seen_refab      (hit && (refr.cmd.cmd == CMD_REFAB)),
         .seen_refpb      (hit && (refr.cmd.cmd == CMD_REFPB)),

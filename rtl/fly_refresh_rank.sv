@@ -6,6 +6,7 @@ module fly_refresh_rank
     parameter  int INTERVAL_W = 17,
     parameter  int IDLE_W     = 20,
     parameter  int WINDOW_W   = 11,
+    parameter  int DEVICE_MAX = 8,
     localparam int LIMIT_W    = 4,
     localparam int REFI_W     = 16,
     localparam int PD_IDLE_W  = 10,
@@ -24,6 +25,7 @@ module fly_refresh_rank
     input  logic                        sr_req,
     input  logic        [ WINDOW_W-1:0] switch_window,
     input  logic                        switch_wait,
+    input  logic        [ WINDOW_W-1:0] refab_window,
     input  logic                        interval_end,
     input  logic                        seen_refab,
     input  logic                        seen_refpb,
@@ -60,6 +62,7 @@ module fly_refresh_rank
   localparam logic [SCALE_W-1:0] SCALE_TWO = SCALE_W'(3);
   localparam logic signed [DEBT_W-1:0] ROUND_UNITS = DEBT_W'(NUM_BANKS);
   localparam logic signed [DEBT_W-1:0] DEBT_TOP = DEBT_W'(DEBT_MAX);
+  localparam logic signed [DEBT_W-1:0] DEBT_DEVICE = DEBT_W'(DEVICE_MAX);
   localparam logic [LIMIT_W-1:0] EXIT_ROUND = LIMIT_W'(NUM_BANKS);
   localparam logic [LIMIT_W-1:0] EXIT_ONE = LIMIT_W'(1);
   localparam int MULT_W = INTERVAL_W + 3;
@@ -178,6 +181,21 @@ module fly_refresh_rank
       early_q <= 1'b0;
     end else begin
       early_q <= timer_expire || (timer_q > (interval_q >> 1));
+    end
+  end
+
+  // hold window after a refab
+  logic [WINDOW_W-1:0] refab_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refab_hold_q <= '0;
+    end else if (!enable) begin
+      refab_hold_q <= '0;
+    end else if (seen_refab) begin
+      refab_hold_q <= refab_window;
+    end else if (refab_hold_q != '0) begin
+      refab_hold_q <= refab_hold_q - WINDOW_W'(1);
     end
   end
 
@@ -433,7 +451,12 @@ module fly_refresh_rank
   // An all-bank refresh that has just reached the limit waits in the first half of the
   // interval while the rank has a high-priority request, so that a queued read is not put
   // behind a REFab. The second half leaves time to refresh before the debt passes the limit.
-  assign hp_defer    = !per_bank && early_q && (|bank_hp) && (debt_q == debt_limit);
+  // Within the window after a REFab any forced refresh waits the same way, so that a read
+  // meets one REFab at most. At the device's own postpone limit it waits only in the first half.
+  assign hp_defer    = !per_bank && (|bank_hp)
+                    && ((early_q && (debt_q == debt_limit))
+                     || ((refab_hold_q != '0) && (debt_q < DEBT_DEVICE))
+                     || ((refab_hold_q != '0) && early_q && (debt_q == DEBT_DEVICE)));
   assign debt_forced = (debt_owed && (debt_q >= debt_limit) && !hp_defer) || switch_pay;
   assign wake_pd     = rank_pending || debt_forced || poll_due_q || want_sr;
   // a switch waiting in per-bank mode pays up to eight units with one REFab

@@ -228,7 +228,6 @@ module fly_sched
   logic [RDQ_DEPTH-1:0] rd_old_bank;
   logic [RDQ_DEPTH-1:0] rd_hp_hit;
   logic [RDQ_DEPTH-1:0] rd_rd_hit;
-  logic [RDQ_DEPTH-1:0] rd_wr_hit;
   logic [RDQ_DEPTH-1:0] rd_ref_target;
   logic [WRQ_DEPTH-1:0] wr_hp_act;
   logic [WRQ_DEPTH-1:0] wr_hp_pre;
@@ -236,7 +235,6 @@ module fly_sched
   logic [WRQ_DEPTH-1:0] wr_old_cas_other;
   logic [WRQ_DEPTH-1:0] wr_old_bank;
   logic [WRQ_DEPTH-1:0] wr_hp_hit;
-  logic [WRQ_DEPTH-1:0] wr_rd_hit;
   logic [WRQ_DEPTH-1:0] wr_wr_hit;
   logic [WRQ_DEPTH-1:0] wr_ref_target;
 
@@ -284,7 +282,6 @@ module fly_sched
       .rd_old_bank_q(rd_old_bank),
       .rd_hp_hit_q(rd_hp_hit),
       .rd_rd_hit_q(rd_rd_hit),
-      .rd_wr_hit_q(rd_wr_hit),
       .rd_ref_target_q(rd_ref_target),
       .wr_hp_act_q(wr_hp_act),
       .wr_hp_pre_q(wr_hp_pre),
@@ -292,7 +289,6 @@ module fly_sched
       .wr_old_cas_other_q(wr_old_cas_other),
       .wr_old_bank_q(wr_old_bank),
       .wr_hp_hit_q(wr_hp_hit),
-      .wr_rd_hit_q(wr_rd_hit),
       .wr_wr_hit_q(wr_wr_hit),
       .wr_ref_target_q(wr_ref_target)
   );
@@ -384,7 +380,6 @@ module fly_sched
       .rd_old_bank(rd_old_bank),
       .rd_hp_hit(rd_hp_hit),
       .rd_rd_hit(rd_rd_hit),
-      .rd_wr_hit(rd_wr_hit),
       .rd_ref_target(rd_ref_target),
       .wr_hp_act(wr_hp_act),
       .wr_hp_pre(wr_hp_pre),
@@ -392,7 +387,6 @@ module fly_sched
       .wr_old_cas_other(wr_old_cas_other),
       .wr_old_bank(wr_old_bank),
       .wr_hp_hit(wr_hp_hit),
-      .wr_rd_hit(wr_rd_hit),
       .wr_wr_hit(wr_wr_hit),
       .wr_ref_target(wr_ref_target),
       .hp_pending(hp_pending),

@@ -30,8 +30,7 @@ module fly_sched_cand
     input logic [DEPTH-1:0] old_cas_other,
     input logic [DEPTH-1:0] old_bank,
     input logic [DEPTH-1:0] hp_hit,
-    input logic [DEPTH-1:0] rd_hit,
-    input logic [DEPTH-1:0] wr_hit,
+    input logic [DEPTH-1:0] queue_hit,
     input logic [DEPTH-1:0] ref_target,
 
     // previous command
@@ -54,7 +53,6 @@ module fly_sched_cand
     input logic ref_block,
     input logic poll_block,
     input logic [NUM_RANKS-1:0] poll_cs,
-    input logic write_turn,
     input logic escape,
 
     // classes
@@ -123,7 +121,7 @@ module fly_sched_cand
       blocked = blocked || (!hp[i] && !old[i] && cas[i] && old_cas_other[i]);
       blocked = blocked || (!hp[i] && !old[i] && cas[i] && old_bank[i]);
       blocked = blocked || (pre[i] && hp_hit[i] && !(escape && old[i]));
-      blocked = blocked || (!hp[i] && !old[i] && pre[i] && (write_turn ? wr_hit[i] : rd_hit[i]));
+      blocked = blocked || (!hp[i] && !old[i] && pre[i] && queue_hit[i]);
 
       // the rule masks show a high-priority act, pre or cas two cycles late,
       // so the commands behind them are held from the cycle after

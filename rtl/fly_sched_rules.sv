@@ -56,7 +56,6 @@ module fly_sched_rules
     output logic [RDQ_DEPTH-1:0] rd_old_bank_q,
     output logic [RDQ_DEPTH-1:0] rd_hp_hit_q,
     output logic [RDQ_DEPTH-1:0] rd_rd_hit_q,
-    output logic [RDQ_DEPTH-1:0] rd_wr_hit_q,
     output logic [RDQ_DEPTH-1:0] rd_ref_target_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_act_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_pre_q,
@@ -64,7 +63,6 @@ module fly_sched_rules
     output logic [WRQ_DEPTH-1:0] wr_old_cas_other_q,
     output logic [WRQ_DEPTH-1:0] wr_old_bank_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_hit_q,
-    output logic [WRQ_DEPTH-1:0] wr_rd_hit_q,
     output logic [WRQ_DEPTH-1:0] wr_wr_hit_q,
     output logic [WRQ_DEPTH-1:0] wr_ref_target_q
 );
@@ -164,7 +162,6 @@ module fly_sched_rules
       rd_old_bank_q      <= '0;
       rd_hp_hit_q        <= '0;
       rd_rd_hit_q        <= '0;
-      rd_wr_hit_q        <= '0;
       rd_ref_target_q    <= '0;
       wr_hp_act_q        <= '0;
       wr_hp_pre_q        <= '0;
@@ -172,7 +169,6 @@ module fly_sched_rules
       wr_old_cas_other_q <= '0;
       wr_old_bank_q      <= '0;
       wr_hp_hit_q        <= '0;
-      wr_rd_hit_q        <= '0;
       wr_wr_hit_q        <= '0;
       wr_ref_target_q    <= '0;
     end else begin
@@ -192,7 +188,6 @@ module fly_sched_rules
         rd_old_bank_q[i]      <= old_bank[r][b];
         rd_hp_hit_q[i]        <= hp_hit_bank[r][b];
         rd_rd_hit_q[i]        <= rd_hit_bank[r][b];
-        rd_wr_hit_q[i]        <= wr_hit_bank[r][b];
         rd_ref_target_q[i]    <= ref_target[r][b];
       end
       for (int i = 0; i < WRQ_DEPTH; i++) begin
@@ -208,7 +203,6 @@ module fly_sched_rules
         wr_old_cas_other_q[i] <= (old_cas_rank & others) != '0;
         wr_old_bank_q[i]      <= old_bank[r][b];
         wr_hp_hit_q[i]        <= hp_hit_bank[r][b];
-        wr_rd_hit_q[i]        <= rd_hit_bank[r][b];
         wr_wr_hit_q[i]        <= wr_hit_bank[r][b];
         wr_ref_target_q[i]    <= ref_target[r][b];
       end

@@ -17,6 +17,7 @@ bit regress_hp_busy;
 int regress_hp_port;
 bit regress_hp_bound;
 bit regress_all_bank_only;
+bit regress_refab_bound;
 int regress_max_open;
 
 // self-refresh request in progress
@@ -88,6 +89,11 @@ int regress_pauses;
 
 function automatic longint regress_slack(int sp);
   return longint'(tim_bank[sp].rc) + longint'(tim_bank[sp].rfc_pb) + 16;
+endfunction
+
+// the bound that the design keeps in all-bank refresh mode
+function automatic longint regress_slack_all_bank(int sp);
+  return longint'(tim_bank[sp].rc) + longint'(tim_bank[sp].rfc_ab) + 16;
 endfunction
 
 // mode from plusargs or seed
@@ -332,7 +338,7 @@ task automatic regress_hp_stream();
     end
 
     latency = t.done_cycle - t.accept_cycle;
-    bound = hp_alone[sp] + regress_slack(sp);
+    bound = hp_alone[sp] + (regress_refab_bound ? regress_slack_all_bank(sp) : regress_slack(sp));
     hp_probes[sp]++;
     if (latency > hp_worst[sp]) hp_worst[sp] = latency;
     if (latency > bound) begin
@@ -495,7 +501,7 @@ task automatic test_regress();
   if (!$value$plusargs("COUNT=%d", count)) count = 2000;
   if (!$value$plusargs("EVENTS=%d", events)) events = 1;
   if (!$test$plusargs("WATCHDOG")) watchdog_cycles = 200 * longint'(count) + 400000;
-  regress_hp_bound = $test$plusargs("HP_BOUND") || regress_all_bank_only;
+  regress_hp_bound = $test$plusargs("HP_BOUND") || (regress_all_bank_only && !regress_refab_bound);
   regress_mode();
   bring_up(0);
   reg_write(REG_IRQ_ENABLE, 32'h1f);
@@ -564,6 +570,18 @@ task automatic test_regress();
     end else begin
       $display("FIGURE %s %0d %0d %s", name, hp_worst[sp], hp_alone[sp] + regress_slack(sp),
                hp_worst[sp] <= hp_alone[sp] + regress_slack(sp) ? "PASS" : "FAIL");
+    end
+
+    // the all-bank bound of the design, deciding in regress_hp_all_bank_refab
+    if (!regress_per_bank) begin
+      longint bound;
+      name = $sformatf("regress_hp_latency_sp%0d_all_bank_refab", sp);
+      bound = hp_alone[sp] + regress_slack_all_bank(sp);
+      if (regress_refab_bound) begin
+        figure(name, hp_worst[sp], bound);
+      end else begin
+        $display("FIGURE %s %0d %0d %s", name, hp_worst[sp], bound, hp_worst[sp] <= bound ? "PASS" : "FAIL");
+      end
     end
   end
   foreach (hp_miss_log[i]) $display("high-priority bound missed: %s", hp_miss_log[i]);
@@ -722,6 +740,11 @@ task automatic run_test_regress(input string name, output bit found);
     "regress": test_regress();
     "regress_hp_all_bank": begin
       regress_all_bank_only = 1;
+      test_regress();
+    end
+    "regress_hp_all_bank_refab": begin
+      regress_all_bank_only = 1;
+      regress_refab_bound = 1;
       test_regress();
     end
     "regress_write_stream": test_regress_write_stream();

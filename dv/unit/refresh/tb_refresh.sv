@@ -874,6 +874,70 @@ module tb_refresh;
     check(overdue_count == 0, "debt never passes the limit at an expiry");
   endtask
 
+  // cycles until the next REFab of rank 0
+  task automatic next_refab(output int delay);
+    int count;
+    count = refab_count[0];
+    delay = 0;
+    while ((refab_count[0] == count) && (delay < 4 * REFI)) begin
+      cycles(1);
+      delay++;
+    end
+  endtask
+
+  // debt above a lowered limit is paid one REFab at a time, each after the window that
+  // follows the last REFab while a high-priority request waits
+  task automatic test_hp_excess();
+    int window;
+    int delay;
+    int most;
+    $display("-- debt above a lowered limit beside a high-priority request");
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.tim.rfc_ab = 10'd8;
+    cfg_if.tim.rc = 8'd4;
+    window = 8 + 4 + 16;
+    start_traffic();
+    cycles(REFI * 6 + 4);
+    check(debt_exact(0) == 6, "six intervals owed");
+    banks_hp[0][2] = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd2;
+    next_refab(delay);
+    check_range(delay, 0, 4, "first REFab past the limit goes at once");
+    for (int k = 0; k < 3; k++) begin
+      next_refab(delay);
+      check_range(delay, window, window + 4, "next REFab waits out the window");
+    end
+
+    // the request leaves inside the window
+    cycles(4);
+    banks_hp = '0;
+    next_refab(delay);
+    check_range(delay, 0, 4, "REFab goes at once when the request has left");
+    cycles(1);
+    banks_hp[0][5] = 1'b1;
+    next_refab(delay);
+    check_range(delay, window - 2, window + 4, "a new request holds the next REFab");
+    while (debt_exact(0) > 2) cycles(1);
+    banks_hp = '0;
+
+    // a window longer than the interval stops at the device's own limit
+    reset_dut();
+    busy[0] = 1'b1;
+    cfg_if.tim.rfc_ab = 10'd200;
+    start_traffic();
+    cycles(REFI * 6 + 4);
+    banks_hp[0][2] = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd2;
+    most = 0;
+    for (int n = 0; n < REFI * 12; n++) begin
+      cycles(1);
+      if (debt_exact(0) > most) most = debt_exact(0);
+    end
+    check(most == 8, $sformatf("debt held at the device limit of 8 (reached %0d)", most));
+    banks_hp = '0;
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -900,6 +964,7 @@ module tb_refresh;
       "refresh_poll_yield": test_poll_yield(1'b0);
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
       "refresh_hp_defer": test_hp_defer();
+      "refresh_hp_excess": test_hp_excess();
       "refresh_all": begin
         test_idle_all_bank();
         test_postpone();
@@ -917,6 +982,7 @@ module tb_refresh;
         test_poll_yield(1'b1);
         test_sp_change();
         test_hp_defer();
+        test_hp_excess();
       end
       default: begin
         $error("unknown test %s", test);

@@ -72,34 +72,35 @@ The tools, their versions and the step each runs are listed in `tools/README.rst
 
 ## Measured results
 
-Measured on the test plan's timing profile (`doc/testplan.rst`). The high-priority bound is met in
-per-bank refresh mode and missed in all-bank mode.
+Measured on the test plan's timing profile (`doc/testplan.rst`). The high-priority bound of the requirement is
+met in per-bank refresh mode and missed in all-bank mode, where the bound of the specification takes tRFCab in
+place of tRFCpb and is met.
 
 | Target | Limit | Measured | Result | Make target (test) |
 | --- | --- | --- | --- | --- |
 | AXI AR to ACT | 4 cycles | 4 | met | `make test` (`latency`) |
 | PHY read data to R | 3 cycles | 3 | met | `make test` (`latency`) |
-| High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 77 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
-| High-priority 2 KB read under load | 280 | 231 | met | `make test` (`hp_long_read`) |
+| High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 71 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
+| High-priority 2 KB read under load | 280 | 225 | met | `make test` (`hp_long_read`) |
 | High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 107, 58, 45 (worst of the 96 per-bank seeds of 200, switches mixed in) | met | `make regress` |
-| High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 344, 165, 133 (worst of the 104 all-bank seeds of 200; 37 seeds past a limit), and 522 at set point 0 in `regress` seed 119 | missed | `make regress`, `make test` (`regress`, `regress_hp_all_bank`) |
-| Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 270, 224, 325, 669, 328, 470 | 204, 158, 260, 604, 263, 404 | met | `make test` (`blackout_pairs`) |
-| Switch blackout with every queue full | 258 | 194 | met | `make test` (`blackout_full_queues`) |
-| Switch blackout when the script pays refresh debt | 554 | 490 | met | `make test` (`blackout_debt`) |
+| High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 201, 112, 56 (worst of the 104 all-bank seeds of 200; 34 seeds past a limit, each read past it behind one REFab of its rank) | missed | `make regress`, `make test` (`regress_hp_all_bank`) |
+| High-priority read, random regression, all-bank refresh, bound of the specification (unloaded + tRC + tRFCab + 16), set points 0, 1, 2 | 229, 128, 78 | 201, 112, 56 (the same seeds) | met | `make regress`, `make test` (`regress_hp_all_bank_refab`) |
+| Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 268, 228, 326, 678, 328, 465 | 202, 163, 260, 612, 263, 399 | met | `make test` (`blackout_pairs`) |
+| Switch blackout with every queue full | 264 | 200 | met | `make test` (`blackout_full_queues`) |
+| Switch blackout when the script pays refresh debt | 562 | 498 | met | `make test` (`blackout_debt`) |
 | Switch blackout at maximum debt, all-bank and per-bank | 1747, 547 | 1544, 344 | met | `make test` (`blackout_max_debt*`) |
-| Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 420, 551 | 694, 329, 344 | met | `make test` (`blackout_after_*`) |
+| Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 822, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 37 ps to spare beyond the 150 ps | met | `make synth` |
-| Size |  | 442,180 cells, 84,226 registers, 61,903 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 11 ps to spare beyond the 150 ps | met | `make synth` |
+| Size |  | 435,915 cells, 84,198 registers, 61,349 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
 | Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 59 ps (TNS 0), hold worst slack 0.2 ps, 221,303 cells, 28,951 um2, 61.2 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
-high-priority read past the bound met a REFab of its own rank. A read that arrives as a REFab issues waits
-tRFCab plus its unloaded latency, which is above the limit at set points 0 and 1. The 522 cycles of `regress`
-seed 119 are three REFabs after the test lowered `POSTPONE_MAX` from 8 to 1 while the rank owed three
-refreshes (see the known issues).
+high-priority read past the requirement's bound met one REFab of its own rank, and none met two. A read that
+arrives as a REFab issues waits tRFCab plus its unloaded latency, which is above that bound at set points 0
+and 1.
 
 The full design is past the 40,000 cells up to which the block is laid out whole, so `make pnr` lays out
 reduced sizes. It copies the RTL and sets these package constants in the copy: AR_DEPTH 8, AR_HP_RSV 2,
@@ -107,7 +108,8 @@ AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4, SLOTS 4 and SLOTS_HP 2. Ever
 and bank, and the four 256 x 32 microcode RAM macros, stay as built. The copy is synthesized, placed and
 routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), which takes its clock
 and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, timed at the slow
-and fast corners, and its routed netlist is proved equal to the copy's RTL.
+and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were last
+run before the refresh hold window was added and the other queue's row hits were taken out of the scheduler.
 
 ## Verification status
 
@@ -115,10 +117,10 @@ and fast corners, and its routed netlist is proved equal to the copy's RTL.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 209 of the 210 listed rows pass; `regress_hp_all_bank` fails as a known issue (all-bank high-priority bound) | `make test` |
-| Random regression | 200 of 200 seeds pass on the final RTL, with the high-priority bound deciding in per-bank mode and printed in all-bank mode | `make regress` |
-| Mutants | 53 rows in two draws: 44 killed, 6 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`) | `make mutants` |
-| Formal proofs | 12 of 12 pass, with the depths and sizes in `formal/README.rst` | `make formal` |
+| Unit and top-level tests | 211 of the 212 listed rows of the controller pass; `regress_hp_all_bank` fails as a known issue (the requirement's high-priority bound in all-bank mode) | `make test` |
+| Random regression | 200 of 200 seeds pass, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode | `make regress` |
+| Mutants | 52 rows in two draws: 44 killed, 5 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`); m45 left the table with the line it mutated | `make mutants` |
+| Formal proofs | the 12 proofs of the controller pass, with the depths and sizes in `formal/README.rst`; `sched_grant` and `sched_timing` passed in a second run after reaching the 600 s limit on a loaded machine | `make formal` |
 | Line and branch coverage | 99.7 % of lines (2884 of 2892) and 99.2 % of branches (1046 of 1054) of the RTL, with 4 exclusions that have reasons | `make coverage` |
 | Test-plan cover points | 17 of 17 items with every bin hit | `make coverage` |
 | Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
@@ -127,30 +129,31 @@ and fast corners, and its routed netlist is proved equal to the copy's RTL.
 
 The coverage run rebuilds every testbench with Verilator and reruns every row of both lists. Every row
 passed under Verilator except `regress_hp_all_bank` seed 27, a known issue whose data counts for the cover
-points alone.
+points alone. The coverage figures were measured before the refresh hold window was added and the other
+queue's row hits were taken out of the scheduler.
 
 ## Known issues
 
-Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. It holds one row,
-`regress_hp_all_bank`, which decides on the high-priority bound in all-bank refresh mode and fails.
+Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. The controller's
+row there is `regress_hp_all_bank`, which decides on the requirement's high-priority bound in all-bank refresh
+mode and fails. `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
 
 Missed targets and weaknesses found by reasoning, probes or review, and not yet mended:
 
-- The high-priority bound is stated and met for per-bank refresh. In all-bank mode a read can also wait for
-  one REFab of its rank and the PREab before it, and tRFCab (150 cycles at set point 0) is longer than the
-  tRFCpb that the bound allows, so the requirement's bound under any best-effort load is missed in that mode:
-  up to 344, 165 and 133 cycles at set points 0, 1 and 2 over `make regress`, and `regress_hp_all_bank` fails.
-  An all-bank refresh at the postpone limit now waits for high-priority requests in the first half of its
-  interval, which cut the reads past the limit that met a REFab issued after their arrival from 18 to 8 over
-  the 29 seeds that had missed before. A `POSTPONE_MAX` lowered below
-  a rank's debt makes the rank pay the excess at once, which gave 522 cycles in `regress` seed 119.
+- The requirement's high-priority bound is met for per-bank refresh only. In all-bank mode a read can also
+  wait for one REFab of its rank and the PREab before it, and tRFCab (150 cycles at set point 0) is longer
+  than the tRFCpb that the bound allows, so the bound is missed in that mode: up to 201 and 112 cycles at set
+  points 0 and 1 over `make regress`, and `regress_hp_all_bank` fails. The specification states the all-bank
+  bound with tRFCab instead (unloaded latency + tRC + tRFCab + 16), which holds while the scaled refresh
+  interval is at least twice tRFCab + tRC + 16 cycles. A forced refresh waits for the rank's high-priority
+  requests for that long after each REFab, so a debt above a lowered `POSTPONE_MAX` is paid one REFab at a
+  time and never passes 8.
+- The all-bank bound of the specification is checked in simulation only. No proof covers it, because the
+  proofs of the high-priority bound model refresh as free unforced per-bank requests.
 - The simulation checker of the high-priority bound leaves out every probe that overlaps a switch, from the
   request to the first traffic command after the switch's PHY handshake or its response, whichever is later.
   A switch that aborts before its handshake is taken to end at the first traffic command after its response,
   a few cycles after RELEASE, because RELEASE is not seen at the ports.
-- Inverting the read-after-write hit of the read candidates (`rd_wr_hit_q`), not only its reset value, was
-  also proved to leave the scheduler's outputs unchanged at the small sizes of the mutant proofs
-  (`dv/mutants/README.rst`). Whether the signal has any effect at full size was not analysed.
 - The proof of mutant m40 assumes its neighbours' guarantees (a beat enters only an allocated write entry,
   allocation takes only a free one, and only live entries are issued), which the command queue's checker
   asserts in simulation but no proof covers.
