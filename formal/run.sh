@@ -47,6 +47,21 @@ proofs=(
   "seq_progress    fly_seq.sby      progress  small"
   "seq_reach       fly_seq.sby      reach     small"
   "sched_own_full  fly_sched.sby    own_full  full"
+  "trn_track_gap   fly_trn_track.sby gap     small"
+  "trn_track_store fly_trn_track.sby store   small"
+  "trn_track_reach fly_trn_track.sby reach   small"
+  "trn_mux_own     fly_trn_mux.sby  own       small"
+  "trn_mux_reach   fly_trn_mux.sby  reach     small"
+  "trn_eye_rd      fly_trn_eye.sby  rd        small"
+  "trn_eye_wr      fly_trn_eye.sby  wr        small"
+  "trn_eye_two     fly_trn_eye.sby  two       small"
+  "trn_eye_stall   fly_trn_eye.sby  stall     small"
+  "trn_eye_ca      fly_trn_eye.sby  ca        small"
+  "trn_eye_cs      fly_trn_eye.sby  cs        small"
+  "trn_eye_edge    fly_trn_eye.sby  edge      small"
+  "trn_ctl_own     fly_trn_ctl.sby  own       small"
+  "trn_ctl_bound   fly_trn_ctl.sby  bound     small"
+  "trn_ctl_reach   fly_trn_ctl.sby  reach     small"
 )
 
 # FORMAL_ONLY lists name prefixes, for a run of some of the proofs
