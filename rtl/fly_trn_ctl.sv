@@ -47,6 +47,7 @@ module fly_trn_ctl
   logic            win_want;
   logic            win_trk;
   logic            win_quiet;
+  logic            win_granted;
   logic            win_open;
   logic            win_cut;
   logic            win_idle;
@@ -132,8 +133,6 @@ module fly_trn_ctl
   logic                             trial_valid;
   logic                             trial_vref_valid;
   logic                             ca_hold;
-  logic                             read_trial;
-  logic                             reads_due;
   logic [NUM_CH-1:0][CODE_W-1:0]    active_ca;
   logic [RANK_W-1:0]                range_rank;
   logic [CODE_W-1:0]                range_lo;
@@ -224,6 +223,7 @@ module fly_trn_ctl
     .want         (win_want),
     .want_trk     (win_trk),
     .quiet        (win_quiet),
+    .granted      (win_granted),
     .open         (win_open),
     .cut          (win_cut),
     .idle         (win_idle),
@@ -246,6 +246,7 @@ module fly_trn_ctl
     .sr           (trk.sr),
     .win_want     (win_want),
     .win_trk      (win_trk),
+    .win_granted  (win_granted),
     .win_open     (win_open),
     .win_cut      (win_cut),
     .win_idle     (win_idle),
@@ -459,12 +460,10 @@ module fly_trn_ctl
     .trial_vref      (trial.vref)
   );
 
-  // trial codes leave the phy with the bus, except that a read code stays until the unit's last
-  // read data is in or timed out: reads return in order, so no controller read samples with it
-  assign read_trial       = (trial.field == F_RD_DQ) || (trial.field == F_GATE);
-  assign reads_due        = (res_idle != '1);
-  assign trial.valid      = trial_valid && (own.owner || (read_trial && reads_due));
-  assign trial.vref_valid = trial_vref_valid && (own.owner || reads_due);
+  // trial codes leave the phy with the bus, even with the unit's own reads still in flight,
+  // because the controller may read the rank in the next cycle
+  assign trial.valid      = trial_valid && own.owner;
+  assign trial.vref_valid = trial_vref_valid && own.owner;
   assign trial.ca_hold    = ca_hold && own.owner;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ca

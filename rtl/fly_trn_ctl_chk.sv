@@ -21,7 +21,6 @@ module fly_trn_ctl_chk
   input logic                             own_take,
   input logic                             own_owner,
   input logic                             quiet,
-  input logic                             res_idle,
   input logic                             fc_busy,
 
   // engines
@@ -43,6 +42,7 @@ module fly_trn_ctl_chk
   input logic                             ld_done,
   input logic                             trial_valid,
   input logic                             trial_vref_valid,
+  input logic                             trial_ca_hold,
 
   // eye finder
   input logic                             eye_live,
@@ -122,7 +122,7 @@ module fly_trn_ctl_chk
   a_ld_done :
   assert property (ld_done |-> ld_req);
   a_trial_owned :
-  assert property (trial_valid || trial_vref_valid |-> own_owner || !res_idle);
+  assert property (trial_valid || trial_vref_valid || trial_ca_hold |-> own_owner);
 
   // eye finder
   a_eye_setup :
@@ -159,7 +159,6 @@ bind fly_trn_ctl fly_trn_ctl_chk u_chk (
     .own_take        (own.take),
     .own_owner       (own.owner),
     .quiet           (win_quiet),
-    .res_idle        (res_idle == '1),
     .fc_busy         (fc_busy),
     .op_valid        (op_valid),
     .op_ready        (op_ready),
@@ -177,6 +176,7 @@ bind fly_trn_ctl fly_trn_ctl_chk u_chk (
     .ld_done         (ld.done),
     .trial_valid     (trial.valid),
     .trial_vref_valid(trial.vref_valid),
+    .trial_ca_hold   (trial.ca_hold),
     .eye_live        (u_sweep.eye_live_q),
     .eye_start       (eye.start),
     .eye_abort       (eye.abort),

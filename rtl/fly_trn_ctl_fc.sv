@@ -48,9 +48,22 @@ module fly_trn_ctl_fc
   logic            withdrawn_q;
   logic            complete_q;
   logic            withdrawn;
+  logic            mc_up_q;
+  logic            reload;
 
   // the request can fall in any cycle of a sub-step, and the sub-step still finishes
   assign withdrawn = withdrawn_q || !mc_init_start;
+
+  // the cut-off load flag has no reset and is unknown at power-up, where both resets can end in
+  // the same cycle. It is trusted only if the controller was out of reset during the unit's reset
+  // and still is, so an unknown flag never reaches the state register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mc_up_q <= mc_rst_n;
+    end
+  end
+
+  assign reload = mc_up_q && mc_rst_n && ld_partial;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -67,11 +80,11 @@ module fly_trn_ctl_fc
         // request that is still up as a new one. With the controller in reset the dram is
         // initialized again, and its first switch loads the codes anyway.
         FC_RECOVER: begin
-          target_q    <= active_sp;
           withdrawn_q <= 1'b0;
           if (pll_settled) begin
-            if (ld_partial && mc_rst_n) begin
-              state_q <= FC_REC_LOAD;
+            if (reload) begin
+              target_q <= active_sp;
+              state_q  <= FC_REC_LOAD;
             end else if (mc_init_start) begin
               target_q <= mc_init_freq;
               old_q    <= active_sp;

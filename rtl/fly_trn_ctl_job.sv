@@ -24,6 +24,7 @@ module fly_trn_ctl_job
   // window
   output logic                             win_want,
   output logic                             win_trk,
+  input  logic                             win_granted,
   input  logic                             win_open,
   input  logic                             win_cut,
   input  logic                             win_idle,
@@ -355,8 +356,13 @@ module fly_trn_ctl_job
           endcase
         end
 
+        // the tracker drops a read-step request that a gap has served meanwhile
         J_WIN: begin
-          if (win_open && !run_cut) begin
+          if ((kind_q == K_RD) && !rd_req && win_granted) begin
+            active_q <= 1'b0;
+            issued_q <= 1'b1;
+            state_q  <= J_RELEASE;
+          end else if (win_open && !run_cut) begin
             run_go  <= 1'b1;
             state_q <= J_RUN;
           end

@@ -204,6 +204,7 @@ module fly_trn_ctl_run
   sp_cfg_t                          clock_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             stop_now;
+  logic                             task_osc;
   setup_t                           setup_q;
 
   // step programs
@@ -419,6 +420,8 @@ module fly_trn_ctl_run
   // a cut or a timeout ends the task wherever it is
   assign stop_now = cut || cut_q;
 
+  assign task_osc = !task_rd && !task_recenter && (task_step == STEP_BASE);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q      <= R_IDLE;
@@ -511,6 +514,12 @@ module fly_trn_ctl_run
               cut_q     <= 1'b0;
               wait_q    <= OSC_RUN_W'(RANGE_WAIT);
               state_q   <= R_FETCH;
+
+              // a round starts from here when the tracker is ready, to save the fetch
+              if (task_osc && osc_ready && !cut) begin
+                osc_start <= 1'b1;
+                state_q   <= R_OSC;
+              end
             end
           end
 
@@ -602,17 +611,18 @@ module fly_trn_ctl_run
             end
           end
 
+          // both programs end here, so the task ends without a fetch
           R_OSC: begin
             if (osc_finished) begin
-              pc_q    <= pc_q + 1'b1;
-              state_q <= R_FETCH;
+              done    <= 1'b1;
+              state_q <= R_IDLE;
             end
           end
 
           R_RD_WAIT: begin
             if (rd_done) begin
-              pc_q    <= pc_q + 1'b1;
-              state_q <= R_FETCH;
+              done    <= 1'b1;
+              state_q <= R_IDLE;
             end
           end
 

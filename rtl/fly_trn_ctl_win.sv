@@ -20,6 +20,7 @@ module fly_trn_ctl_win
   input  logic                      want,
   input  logic                      want_trk,
   input  logic                      quiet,
+  output logic                      granted,
   output logic                      open,
   output logic                      cut,
   output logic                      idle,
@@ -94,14 +95,19 @@ module fly_trn_ctl_win
               state_q <= W_TAKE;
             end
           end
+          // the guard counts from the cycle in which the owner has switched
           W_TAKE: begin
-            guard_q <= guard;
-            if (own_owner) begin
+            guard_q <= (guard == '0) ? '0 : guard - 1'b1;
+            if (!want) begin
+              state_q <= quiet ? W_RELEASE : W_DRAIN;
+            end else if (own_owner) begin
               state_q <= W_GUARD;
             end
           end
           W_GUARD: begin
-            if (guard_q == '0) begin
+            if (!want) begin
+              state_q <= quiet ? W_RELEASE : W_DRAIN;
+            end else if (guard_q == '0) begin
               state_q <= W_OPEN;
             end else begin
               guard_q <= guard_q - 1'b1;
@@ -159,6 +165,7 @@ module fly_trn_ctl_win
 
   assign mc_phyupd_req = mc_rst_n && (state_q != W_IDLE) && (state_q != W_DROP);
   assign own_take      = held && ack_ok;
+  assign granted       = held;
   assign open          = (state_q == W_OPEN) && ack_ok && own_owner && !cut_q && !expired_q;
   assign cut           = cut_q;
   assign idle          = (state_q == W_IDLE) && !cut_q;
