@@ -177,9 +177,9 @@ channel, and the next point starts when the engines have finished the operation 
 has reported the point. The sweep then hands the point's code and Vref to the eye finder, with marks for the
 last point of a code sweep and of the step. The receive Vref under test is set through the trial codes, VrefCA with a
 CBT_VREF primitive and the DRAM's VrefDQ with an MRW of MR14, each followed by ``T_VREF``. The trial codes are
-registers of the sweep. They reach the PHY while the unit owns the bus, and the read-type fields (RD_DQ and
-GATE) and the receive Vref stay until the comparators are idle, so that a withdrawal never changes a read code
-under a read of the unit.
+registers of the sweep. They reach the PHY only while the unit owns the bus, so they leave with the bus at a
+withdrawal, before the controller's first command to the rank under training. A read of the unit still in
+flight then sees its codes change, which does no harm because its result is dropped.
 
 Oscillator round
 ~~~~~~~~~~~~~~~~

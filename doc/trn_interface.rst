@@ -48,8 +48,9 @@ first one on. No APB transfer is accepted in reset, and a transfer whose access 
 after the reset completes normally.
 
 After the reset the frequency-change agent recovers. It waits until ``pll_ack`` is low. If a load of the
-active registers was cut off by the reset and ``mc_rst_n`` is high, it loads ``ACTIVE_SP`` again. (With the
-controller in reset the DRAM is initialized again, and its first frequency change loads the codes anyway.) The store marks a load in progress in
+active registers was cut off by the reset, and ``mc_rst_n`` was high in the last cycle of the unit's reset and
+still is, it loads ``ACTIVE_SP`` again. (With the controller in reset the DRAM is initialized again, and its
+first frequency change loads the codes anyway.) The store marks a load in progress in
 a flag that the reset does not clear, and the old set point's RAM words were written back before that load
 began, so no code is lost. Then, if ``mc_init_start`` is high, the agent takes it as a new request and runs the
 whole change of `Frequency change`_ (write-back, PLL, load). Otherwise it raises ``mc_init_complete`` without
