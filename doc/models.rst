@@ -223,8 +223,10 @@ The training unit ``fly_trn_top`` is verified against a PHY channel model, ``trn
 device model ``lpddr4_dev`` per channel behind it. The channel model stands for the PHY datapath: it takes the
 unit's PHY-side ports by their names, gives every bit an eye from a seed, applies the delay and Vref codes
 that the unit drives, corrupts data outside the eyes, answers the primitives and the PLL handshake, and
-produces the phase-detector and gate votes of mission reads. ``trn_phy_env`` holds the channel model and
-both device models, so that a testbench instantiates one module. The files are listed in
+produces the phase-detector and gate votes of mission reads. It also watches the controller's
+``mc_rst_n``, ``mc_phyupd_req`` and ``mc_phyupd_ack`` to find a withdrawn acknowledge. These three inputs
+default to an idle controller (1, 0 and 0), in which case no withdrawal is ever seen. ``trn_phy_env`` holds the
+channel model and both device models, so that a testbench instantiates one module. The files are listed in
 ``dv/model/trn_models.f``, and the enumerations of the knobs are in ``trn_phy_pkg``.
 
 Expected codes of a test come from the truth functions below, which give the eyes, edges and delays at the
@@ -430,10 +432,15 @@ Knob                                                    Effect
 
 A testbench that instantiates ``trn_phy_env`` drives its clock with the period of ``clock_sp``, and sets
 ``gate_ref`` to the negated edge offset of the gate step if the gate loop is to hold the trained code. It
-calls ``unit_reset`` when ``trn_rst_n`` falls. A reset of the unit takes the sweep codes and the unit's read
-enables away at once, so every MRR, MPC 0x43 and MPC 0x41 in flight at that moment is exempt from
-``code_in_flight`` and ``rddata_en_missing``. RD keeps both rules, and so does every read after a withdrawn
-acknowledge, where the unit must hold its codes until its reads return.
+connects the controller's handshake and calls ``unit_reset`` when ``trn_rst_n`` falls.
+
+A reset of the unit takes the sweep codes and the unit's read enables away at once, so every MRR, MPC 0x43
+and MPC 0x41 in flight at that moment is exempt from ``code_in_flight`` and ``rddata_en_missing``. A withdrawn
+acknowledge also takes the sweep codes away at once, but the unit still raises the read enables that are due
+and takes the data. The model sees a withdrawal when ``mc_phyupd_ack`` falls and, in the last cycle with the acknowledge high,
+``mc_phyupd_req`` was high or ``mc_rst_n`` was low. MRR, MPC 0x43 and MPC 0x41 issued up to and including the
+first cycle with the acknowledge low are then exempt from ``code_in_flight`` only. RD keeps both rules in every
+case, and so does a read of the unit issued later.
 
 Self-tests
 ----------
@@ -462,7 +469,11 @@ Test                    Content
                         stuck PLL
 ``trn_model_faults``    closed eye, dropped reads and samples, no gate edge, forced counts
 ``trn_model_timing``    one planted fault per rule: ``rfc_ab``, ``rp_ab``, ``mrd``, ``osco``, ``osc_state``,
-                        ``wl_entry``, ``wl_state``, ``cbt_entry``, ``fifo_state``
+                        ``wl_entry``, ``wl_state``, ``cbt_entry``, ``fifo_state``. Withdrawals, one of them
+                        by a controller reset, with a read in flight whose gate code moves. Reads of the unit
+                        issued up to the first cycle with the acknowledge low count nothing. A dropped read
+                        enable, a RD, a read of the unit issued one cycle later and one still in flight at the
+                        normal end of a window count once each
 ``trn_model_all``       all of the above in one run, on another seed
 ======================= ===================================================================================
 

@@ -10,6 +10,11 @@ module trn_phy_env
     input logic rst_n,
     input logic dram_reset_n,
 
+    // controller's update handshake, for withdrawn acknowledges
+    input logic mc_rst_n      = 1'b1,
+    input logic mc_phyupd_req = 1'b0,
+    input logic mc_phyupd_ack = 1'b0,
+
     // configuration
     input     logic                                          byte_mode,
     input     logic                                          ref_per_bank,
@@ -108,6 +113,9 @@ module trn_phy_env
       .clk             (clk),
       .rst_n           (rst_n),
       .byte_mode       (byte_mode),
+      .mc_rst_n        (mc_rst_n),
+      .mc_phyupd_req   (mc_phyupd_req),
+      .mc_phyupd_ack   (mc_phyupd_ack),
       .sp_wrlat        (sp_wrlat),
       .sp_rddata_en    (sp_rddata_en),
       .sp_rdlat        (sp_rdlat),

@@ -12,6 +12,11 @@ module trn_phy_model
     input logic rst_n,
     input logic byte_mode,
 
+    // controller's update handshake, for withdrawn acknowledges
+    input logic mc_rst_n      = 1'b1,
+    input logic mc_phyupd_req = 1'b0,
+    input logic mc_phyupd_ack = 1'b0,
+
     // latencies of the phy at each set point
     input logic [NUM_SP-1:0][7:0] sp_wrlat,
     input logic [NUM_SP-1:0][7:0] sp_rddata_en,
@@ -144,6 +149,7 @@ module trn_phy_model
   } sample_t;
 
   typedef struct packed {
+    logic [63:0] issued;
     logic [63:0] last;
     logic [7:0]  rank;
     rank_code_t  codes;
@@ -222,6 +228,12 @@ module trn_phy_model
   burst_t rd_current[CHANNELS];
   logic [LANES-1:0][LANE_BITS-1:0] rd_fail[CHANNELS];
   bit rd_drop[CHANNELS];
+
+  // update handshake of the previous cycle, and the end of the reads released by the last withdrawal
+  logic mc_rst_q;
+  logic phyupd_req_q;
+  logic phyupd_ack_q;
+  longint unsigned withdraw_end;
 
   pll_state_e pll_state;
   logic [SP_W-1:0] pll_target;
@@ -744,6 +756,7 @@ module trn_phy_model
       rd_due[c].push_back(first);
       rd_due[c].push_back(second);
       dev_tags[c].push_back(1'b0);
+      flight.issued = cycle;
       flight.last = second.due + longint'(sp_rdlat[sp]);
       flight.rank = 8'(r);
       flight.codes = first.codes;
@@ -1029,6 +1042,16 @@ module trn_phy_model
     end
   endfunction
 
+  // The sweep codes leave the outputs as soon as the acknowledge is withdrawn, so the unit's reads issued up
+  // to the first cycle with the acknowledge low may see their codes change. Their enables and data stay due.
+  function automatic void find_withdrawal();
+    if (phyupd_ack_q === 1'b1 && mc_phyupd_ack !== 1'b1 && (phyupd_req_q === 1'b1 || mc_rst_q === 1'b0))
+      withdraw_end = cycle + 1;
+    mc_rst_q = mc_rst_n;
+    phyupd_req_q = mc_phyupd_req;
+    phyupd_ack_q = mc_phyupd_ack;
+  endfunction
+
   // a read code of the rank must hold from the read command to its last data
   function automatic void check_flight(int c);
     rank_code_t now_codes;
@@ -1036,6 +1059,7 @@ module trn_phy_model
     if (!code_check) return;
     for (int i = 0; i < inflight[c].size(); i++) begin
       if (inflight[c][i].reported) continue;
+      if (!inflight[c][i].mission && inflight[c][i].issued < withdraw_end) continue;
       now_codes = live_codes(c, int'(inflight[c][i].rank));
       if (now_codes.rd_dqs != inflight[c][i].codes.rd_dqs ||
           now_codes.rd_dq != inflight[c][i].codes.rd_dq ||
@@ -1095,6 +1119,7 @@ module trn_phy_model
         for (int d = 0; d < DIES; d++) dev_dqs2dq_fs[c][r][d] <= dqs2dq_fs(c, r, d);
       end
     end
+    find_withdrawal();
     if (!rst_n) begin
       drop_transfers();
       for (int c = 0; c < CHANNELS; c++) phy_vote_rank[c] <= '0;

@@ -909,14 +909,52 @@
     check_write_tracking(0, 2, "after the exit round");
   endtask
 
+  // From the second cycle after a withdrawn acknowledge the ports carry the active codes, because the controller
+  // may send traffic to the rank under training at once. The check ends at the next acknowledge.
+  task automatic check_withdrawn_codes(rank_codes_t active[NUM_CH][NUM_RANKS], int span);
+    logic ack_q;
+    logic req_q;
+    bit reported[NUM_CH][NUM_RANKS];
+    ack_q = 1'b0;
+    req_q = 1'b0;
+    forever begin
+      @(posedge tb_trn_top.clk);
+      if (ack_q === 1'b1 && tb_trn_top.mc_phyupd_ack !== 1'b1 && req_q === 1'b1) break;
+      ack_q = tb_trn_top.mc_phyupd_ack;
+      req_q = tb_trn_top.mc_phyupd_req;
+    end
+    note("acknowledge withdrawn");
+    @(posedge tb_trn_top.clk);
+    for (int i = 0; i < span && tb_trn_top.mc_phyupd_ack !== 1'b1; i++) begin
+      @(negedge tb_trn_top.clk);
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (reported[c][r] || port_codes(c, r) === active[c][r]) continue;
+          reported[c][r] = 1;
+          fail($sformatf("withdrawal: ch%0d rank %0d ports differ from the active codes %0d cycles after the fall",
+                         c, r, i + 2));
+          show_codes("seen", port_codes(c, r));
+          show_codes("active", active[c][r]);
+        end
+      end
+    end
+    checks++;
+  endtask
+
   // the controller withdraws its acknowledge in a training window
   task automatic test_withdraw();
-    int first;
+    rank_codes_t active[NUM_CH][NUM_RANKS];
     mission_cfg();
     cfg.ranks = 2'b01;
     bring_up();
     train_and_check(0, S_CBT | S_WL | S_GATE);
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) active[c][r] = port_codes(c, r);
+    end
     tb_trn_top.u_mc.upd_withdraw_after = $urandom_range(300, 3000);
+    fork
+      check_withdrawn_codes(active, 256);
+    join_none
     train_and_check(0, S_RDEYE | S_WREYE, '1, '1, err_bit(ERR_WITHDRAW), '0);
     tb_trn_top.u_mc.upd_withdraw_after = -1;
     checks++;

@@ -63,6 +63,9 @@ module tb_trn_models;
   logic pll_req = 1'b0;
   logic [SP_W-1:0] pll_freq = '0;
   logic pll_ack;
+  logic mc_rst_n = 1'b1;
+  logic mc_phyupd_req = 1'b0;
+  logic mc_phyupd_ack = 1'b0;
 
   logic [NUM_CH-1:0][NUM_RANKS-1:0][CODE_W-1:0] ca_code;
   logic [NUM_CH-1:0][NUM_RANKS-1:0][CODE_W-1:0] cs_code;
@@ -86,6 +89,9 @@ module tb_trn_models;
       .clk             (clk),
       .rst_n           (rst_n),
       .dram_reset_n    (dram_reset_n),
+      .mc_rst_n        (mc_rst_n),
+      .mc_phyupd_req   (mc_phyupd_req),
+      .mc_phyupd_ack   (mc_phyupd_ack),
       .byte_mode       (byte_mode),
       .ref_per_bank    (1'b0),
       .tim             (tim),
@@ -1002,6 +1008,134 @@ module tb_trn_models;
           "rule %s counted %0d, expected %0d", rule, u_env.count_of(rule), earlier + 1));
   endtask
 
+  task automatic open_window();
+    @(negedge clk);
+    mc_phyupd_req = 1'b1;
+    wait_cycles(2);
+    mc_phyupd_ack = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // a read of the rank in flight, with the acknowledge falling and its gate code moving in the same cycle
+  task automatic read_at_withdrawal(int c, int r, logic [3:0] cmd, bit second_enable = 1'b1,
+                                    bit controller_reset = 1'b0);
+    chunk_t got;
+    bit ok;
+    beats[c].delete();
+    if (cmd == CMD_RD) send(c, CMD_RD, r, 0, 0, 3'd0, 2, 100, 5);
+    else send(c, CMD_MPC, r, 0, MPC_RD_DQCAL);
+    fork
+      begin
+        repeat (int'(sp_rddata_en[sp]) - 1) @(negedge clk);
+        phy_rddata_en[c] = 1'b1;
+        @(negedge clk);
+        phy_rddata_en[c] = second_enable;
+        @(negedge clk);
+        phy_rddata_en[c] = 1'b0;
+      end
+    join_none
+    if (controller_reset) begin
+      mc_rst_n = 1'b0;
+      mc_phyupd_req = 1'b0;
+      @(negedge clk);
+    end
+    mc_phyupd_ack = 1'b0;
+    gate_code[c][r][0] = gate_code[c][r][0] + 8'd1;
+    if (second_enable) begin
+      take_read(c, got, ok);
+      check(ok, "a read in flight at a withdrawal returned no data");
+    end
+    wait_cycles(SETTLE);
+    beats[c].delete();
+    mc_rst_n = 1'b1;
+    mc_phyupd_req = 1'b0;
+    centre_codes(0);
+    wait_cycles(2);
+  endtask
+
+  task automatic move_gate_in_flight(int c, int r);
+    chunk_t got;
+    bit ok;
+    read_enables(c);
+    gate_code[c][r][0] = gate_code[c][r][0] + 8'd1;
+    take_read(c, got, ok);
+    wait_cycles(SETTLE);
+    centre_codes(0);
+  endtask
+
+  // the unit's reads in flight at a withdrawal may see their codes change, but keep their enables
+  task automatic withdrawals(int c, int r);
+    int in_flight;
+    int missing;
+    chunk_t got;
+    bit ok;
+    in_flight = u_env.count_of("code_in_flight");
+    missing = u_env.count_of("rddata_en_missing");
+
+    // released reads, also after a controller reset that took the request down first
+    open_window();
+    read_at_withdrawal(c, r, CMD_MPC);
+    check(u_env.count_of("code_in_flight") == in_flight, "code change of a unit read at a withdrawal counted");
+    open_window();
+    read_at_withdrawal(c, r, CMD_MPC, 1'b1, 1'b1);
+    check(u_env.count_of("code_in_flight") == in_flight,
+          "code change of a unit read at a controller reset counted");
+    check(u_env.count_of("rddata_en_missing") == missing, "rddata_en_missing counted for a complete read");
+
+    // issued in the first cycle with the acknowledge low
+    open_window();
+    fork
+      send(c, CMD_MPC, r, 0, MPC_RD_DQCAL);
+      begin
+        @(negedge clk);
+        mc_phyupd_ack = 1'b0;
+      end
+    join
+    move_gate_in_flight(c, r);
+    mc_phyupd_req = 1'b0;
+    wait_cycles(2);
+    check(u_env.count_of("code_in_flight") == in_flight,
+          "code change of a unit read issued in the first cycle of a withdrawal counted");
+
+    // a dropped enable
+    open_window();
+    read_at_withdrawal(c, r, CMD_MPC, 1'b0);
+    plant("rddata_en_missing", missing);
+
+    // a controller read keeps its check
+    send(c, CMD_ACT, r, 0, 0, 3'd0, 2, 100, 0);
+    wait_cycles(8);
+    open_window();
+    read_at_withdrawal(c, r, CMD_RD);
+    plant("code_in_flight", in_flight);
+    send(c, CMD_PREAB, r);
+    wait_cycles(SETTLE);
+
+    // issued in the second cycle with the acknowledge low
+    open_window();
+    @(negedge clk);
+    mc_phyupd_ack = 1'b0;
+    send(c, CMD_MPC, r, 0, MPC_RD_DQCAL);
+    move_gate_in_flight(c, r);
+    plant("code_in_flight", in_flight + 1);
+    mc_phyupd_req = 1'b0;
+    wait_cycles(SETTLE);
+
+    // a unit read still in flight at the normal end of a window
+    open_window();
+    send(c, CMD_MPC, r, 0, MPC_RD_DQCAL);
+    read_enables(c);
+    @(negedge clk);
+    mc_phyupd_req = 1'b0;
+    @(negedge clk);
+    mc_phyupd_ack = 1'b0;
+    gate_code[c][r][0] = gate_code[c][r][0] + 8'd1;
+    take_read(c, got, ok);
+    wait_cycles(SETTLE);
+    centre_codes(0);
+    plant("code_in_flight", in_flight + 2);
+  endtask
+
   task automatic test_timing();
     chunk_t got;
     logic [7:0] byte0;
@@ -1086,7 +1220,10 @@ module tb_trn_models;
     fifo_read(1, 1, got, ok);
     plant("fifo_state", earlier);
 
-    check(violations == total + 9, $sformatf("%0d violations, 9 planted", violations - total));
+    // withdrawn acknowledges
+    withdrawals(c, r);
+
+    check(violations == total + 13, $sformatf("%0d violations, 13 planted", violations - total));
     u_env.clear_counts();
   endtask
 
