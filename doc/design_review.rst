@@ -165,7 +165,7 @@ T8    The CS sweep of command-bus training ran with the rank's     medium   Duri
 T9    A reset of the unit inside an oscillator round left the      medium   The first round after a reset of the unit sends OSC_STOP to  ``sys_trn_reset``,
       DRAM's oscillator running, and the next round started it              its ranks before the start.                                  ``trn_osc_stop_first``
       again.
-T10   After a withdrawn acknowledge the sweep codes left the PHY   medium   The read-type sweep codes and the receive Vref under test    ``trn_withdraw``
-      with the bus, so the read codes changed under the unit's              stay until the comparators are idle or have timed out, while
-      reads still in flight.                                                the owner returns at once.
+T10   Holding the read sweep codes after a withdrawn acknowledge   medium   The sweep codes leave the code outputs with the bus at       ``trn_withdraw``
+      until the unit's reads returned gave the controller's first           once. The unit's reads still in flight see their codes
+      reads of the rank under training the sweep codes.                     change, and their results are dropped.
 ===== ============================================================ ======== ============================================================ ========================================
