@@ -438,6 +438,9 @@ module tb_sys;
   ) u_phy (
     .clk             (clk),
     .rst_n           (phy_rst_n),
+    .mc_rst_n        (mc_rst_n),
+    .mc_phyupd_req   (mc_phyupd_req),
+    .mc_phyupd_ack   (mc_phyupd_ack),
     .dram_reset_n    (dram_reset_n),
     .byte_mode       (dev_cfg.byte_mode),
     .ref_per_bank    (dev_cfg.ref_per_bank),
