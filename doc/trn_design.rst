@@ -389,8 +389,8 @@ Timing
 ------
 
 The unit is synthesized on its own, with the controller's clock of 1875 ps, the same port budgets and the same
-150 ps reserve for placement and routing on top of the clock's own uncertainty. ``make synth-trn`` gives 60,789
-cells, 10,245 of them registers, and 8,341 um2 with the code-store macro, and meets the clock with 39 ps beyond
+150 ps reserve for placement and routing on top of the clock's own uncertainty. ``make synth-trn`` gives 60,858
+cells, 10,246 of them registers, and 8,350 um2 with the code-store macro, and meets the clock with 42 ps beyond
 the reserve.
 
 The table lists the ten latest paths of that estimate, with their slack beyond the reserve, as the synthesis run
@@ -401,19 +401,19 @@ missing.
 === ================================================ ============================================ ==========
 No. From                                             To                                           Slack (ps)
 === ================================================ ============================================ ==========
-1   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    39.2
-2   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    40.9
-3   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    47.2
-4   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    50.6
-5   ``mc_op[7]``                                     code store, active registers                 60.2
-6   ``mc_op[8]``                                     code store, active registers                 64.9
-7   ``mc_op[8]``                                     code store, active registers                 65.0
-8   ``mc_op[8]``                                     code store, active registers                 65.0
-9   ``trn_rst_n``                                    ``pready``                                   68.1
-10  ``trn_rst_n``                                    ``irq``                                      72.1
+1   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    42.5
+2   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    47.0
+3   ``trn_rst_n``                                    ``pready``                                   50.0
+4   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    50.8
+5   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    52.9
+6   ``mc_op[6]``                                     code store, active registers                 53.8
+7   ``mc_op[6]``                                     code store, active registers                 54.0
+8   ``mc_op[6]``                                     code store, active registers                 54.3
+9   ``trn_rst_n``                                    ``prdata[24]``                               56.2
+10  ``mc_op[6]``                                     code store, active registers                 61.1
 === ================================================ ============================================ ==========
 
-The first four paths select the rank's codes and add rd_dqs to each rd_dq before the maximum tree of a lane. The
-paths from ``mc_op`` pass the mux's test for a read-type MPC, the tracker's gap test of a read step and the
-store's write of that step into the active registers, all in one cycle. The last two are the reset gating of
-APB and interrupt outputs that the specification requires in every cycle of the reset.
+The paths into the lane maximum select the rank's codes and add rd_dqs to each rd_dq before the maximum tree of a
+lane. The paths from ``mc_op`` pass the mux's test for a read-type MPC, the tracker's gap test of a read step and
+the store's write of that step into the active registers, all in one cycle. The paths from ``trn_rst_n`` are the
+reset gating of the APB outputs that the specification requires in every cycle of the reset.
