@@ -1,9 +1,13 @@
-# Fernley-DMC 1.0
+# Fernley-DMC
 
 Fernley-DMC is a two-channel LPDDR4/LPDDR4X memory controller in SystemVerilog, 32 bits wide at up to
 4266 MT/s, with three AXI4 ports, per-channel FR-FCFS schedulers, refresh and power management, and a
 microcoded sequencer that runs initialization, mode-register and frequency-change scripts. It runs from one
-533 MHz clock at a 1:4 PHY ratio and is written for ASAP7.
+533 MHz clock at a 1:4 PHY ratio and is written for ASAP7. The controller (`fly_top`) is release 1.0.
+
+The repository also holds a second top level, the PHY's training and drift-tracking unit (`fly_trn_top`,
+see [Training unit](#training-unit)). Its RTL, benches and proofs are in place and run in CI. Its closure
+(coverage, mutants, layout and equivalence) has not been run yet.
 
 ```
             +--------------+   chunks    +-----------+    +--------------+    +---------+
@@ -41,6 +45,43 @@ microcoded sequencer that runs initialization, mode-register and frequency-chang
 The ports and registers are specified in `doc/interface.rst`, the design in `doc/design.rst`, the tests in
 `doc/testplan.rst` and the review of the plan in `doc/design_review.rst`.
 
+## Training unit
+
+`fly_trn_top` is the digital training and drift-tracking logic of the PHY behind the controller's PHY interface,
+a second top level in this repository. It sits between the controller's `phy_*` ports and the PHY datapath,
+passes the mission traffic through with no added cycle, and takes the command bus only inside the controller's
+PHY-update handshake. It trains the command bus, write leveling, the read gate and the read and write eyes with
+their reference voltages for three set points, two channels and two ranks, keeps the codes in a 128 x 64 code
+store, loads the active set point's codes at each frequency change, and tracks voltage and temperature drift
+with the DRAM's DQS oscillator and the PHY's phase detectors.
+
+```
+ fly_top phy_*  --mc_*-->+--------------------------------------------+--phy_*-->  PHY datapath
+               <---------| mux: owner select, read beats by owner     |<---------  read data, samples
+ init, phyupd  <-------->| ctl: windows, frequency change, steps, PLL |<-------->  pll_req/ack
+                         | cmd x2 -> PHY   cmp x2 -> eye -> store      |--codes-->  delay and Vref codes
+ APB, irq      <-------->| regs        track (oscillator, votes)      |<---------  votes
+                         +--------------------------------------------+
+```
+
+Features:
+
+- Command-bus training with its own PLL move inside a PHY-update window, write leveling and read gate by edge
+  search, read and write eyes per bit with a Vref sweep, and oscillator base counts, in one start or one window
+  per step.
+- A code store of three set points with the active set point in registers, write-back and load inside the
+  frequency-change handshake, a default fill, and APB access through a code window.
+- Write tracking by oscillator rounds with a K per die, read tracking by data and gate vote loops applied only
+  between read bursts, read re-centring passes, and rank power state followed from the passing commands.
+- Window deadlines, data timeouts and acknowledge withdrawal, each with a stated outcome, and a unit reset that
+  keeps the codes.
+- APB4 registers and a C header (`sw/fly_trn_regs.h`).
+
+The ports and registers are specified in `doc/trn_interface.rst`, the design in `doc/trn_design.rst`, the
+models in `doc/models.rst`, the tests in `doc/testplan.rst` and the review in `doc/design_review.rst`. `make lint`,
+`make elab`, `make test` and `make formal` cover the training unit with the controller, and `make synth-trn`
+synthesizes it.
+
 ## Build and test
 
 The test command, which CI runs:
@@ -55,13 +96,14 @@ checks (`make synth eqcheck`) and `make coverage` side by side; a run of `.ci/ru
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design, with and without the assertion checkers |
-| `make test` | unit testbenches and the top-level suite (`dv/tests/list.txt`, `dv/unit/list.txt`) |
-| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on both tops, with and without the assertion checkers |
+| `make test` | unit testbenches and the top-level suite (`dv/tests/list.txt`, `dv/unit/list.txt`), the training unit's benches and models (`dv/trn_tb/list.txt`) and the system bench of the controller with the training unit (`dv/sys_tb/list.txt`) |
+| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both tops |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
 | `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
-| `make synth` | synthesis of the full design at the slow corner |
+| `make coverage` | line and branch coverage of the controller's RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
+| `make synth` | synthesis of the full controller at the slow corner |
+| `make synth-trn` | synthesis of the training unit at the slow corner, with the controller's clock and budgets (outside CI) |
 | `make eqcheck` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
 | `make regress` | 200 seeds of the random regression over every mode combination (outside CI) |
 | `make pnr` | synthesis, placement and routing at reduced sizes, with the routed netlist proved equal to its RTL (outside CI) |
@@ -111,6 +153,26 @@ and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, 
 and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were last
 run before the refresh hold window was added and the other queue's row hits were taken out of the scheduler.
 
+### Training unit
+
+Measured on the same timing profile, with the channel model's eyes and drift (`doc/models.rst`).
+
+| Target | Limit | Measured | Result | Make target (test) |
+| --- | --- | --- | --- | --- |
+| Added cycles on the mission path, every group | 0 | 0 | met | `make test` (every `trn_*` and `sys_*` row) |
+| Bus ownership of a tracking round, both channels and ranks, set points 0, 1, 2 | guard + run time + tOSCO + 64 = 766, 415, 241 | 754, 392, 215 | met | `make test` (`trn_round_budgets`) |
+| The unit's own cycles in a frequency change | 128 | 75 | met | `make test` (`trn_round_budgets`, `sys_train3`) |
+| Eye-mode codes against the model's eye centre, step of one code, eyes of 8 codes or more | one code | within one code | met | `make test` (`trn_train3_*`, `trn_vref`, `sys_train3`) |
+| Edge-mode codes against the model's edge plus the offset | one code | within one code | met | `make test` (`trn_edges`, `trn_train3_*`) |
+| Training time, set point 0, every step, one rank of x16 dies |  | 142,422 cycles (267 us) |  | `make test` (`sys_train3`) |
+| Training time, CBT of set points 1 and 2 from set point 0 |  | 197 us, 216 us |  | `make test` (`sys_train3`) |
+| Training time, the other steps at set points 1 and 2 |  | 108 us, 166 us |  | `make test` (`sys_train3`) |
+| Switch blackout with the unit as the PHY's agent, under traffic | script + 64 = 350, 312, 409, 312, 342, 412 | 289, 215, 314, 215, 245, 317 | met | `make test` (`sys_train3`) |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 42 ps to spare beyond the 150 ps | met | `make synth-trn` |
+| Size |  | 60,858 cells, 10,246 registers, 8,350 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
+
+The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
+
 ## Verification status
 
 | Check | Result | Make target |
@@ -137,8 +199,9 @@ queue's row hits were taken out of the scheduler.
 Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. The controller's
 row there is `regress_hp_all_bank`, which decides on the requirement's high-priority bound in all-bank refresh
 mode and fails. `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
+The training unit's rows are `trn_recenter_span8` and `sys_random` seeds 1, 2 and 3, described below.
 
-Missed targets and weaknesses found by reasoning, probes or review, and not yet mended:
+Missed targets and weaknesses found by reasoning, probes or review, and not yet mended, for the controller:
 
 - The requirement's high-priority bound is met for per-bank refresh only. In all-bank mode a read can also
   wait for one REFab of its rank and the PREab before it, and tRFCab (150 cycles at set point 0) is longer
@@ -166,3 +229,27 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
   not found.
 - The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a trial with
   20 ps gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
+
+Training unit:
+
+- Its closure has not been run: `make coverage` measures the controller's RTL only, no mutant draw covers the
+  training unit, and `make pnr`, `make eqcheck` and `make gls` do not take `fly_trn_top`. It has no cover
+  points yet. `make synth-trn` runs outside CI.
+- `trn_recenter_span8` (known issue) runs a re-centring pass with a span narrower than half the read eye, which
+  the specification now says cuts the eye, so its accuracy check fails.
+- `sys_random` seeds 1 to 3 (known issues) show two limits of the oscillator arithmetic of the plan. A drift
+  past `OSC_LIMIT` at an idle set point is discarded by every later round, so that set point is not tracked
+  until it is trained again. The linear change k x (base - count), with k set at the trained base, falls
+  short by an error that grows with the square of the drift (about 6 codes after 98 ps). The specification
+  gives no tracking accuracy.
+- A reset of the unit alone while it owns the bus returns the bus at once, so the unit's read beats still in
+  flight reach the controller as read data it did not request. The specification states this.
+- A window cut at its deadline still completes the operation that an engine has taken (up to a whole point),
+  and a CBT of another set point first moves the PLL back, so the bus is held past the deadline by that much.
+- The proofs run at small sizes and, except the ownership, mux and read-step proofs, to a bounded depth: the
+  eye finder's with 3-bit codes and at most four codes a sweep, the window bound at depth 56 with engines,
+  comparators and the PLL assumed to answer within two cycles.
+- The system bench runs one rank of x16 dies. Two ranks and byte mode are trained in the unit's own bench only.
+- The channel model corrupts a bit outside its eye by inverting it, so a closed read bit together with a write
+  code outside the write eye can pass. The tests avoid that combination.
+- The margin of a tracking round at set point 0 is 12 cycles.
