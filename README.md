@@ -91,8 +91,8 @@ make ci
 ```
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
-checks (`make synth eqcheck`) and `make coverage` side by side; a run of `.ci/run` from a clean clone took
-19 minutes on an eight-core machine.
+checks (`make synth eqcheck`) and `make coverage` side by side; the last run of `.ci/run` from a clean clone
+took 26 minutes on an eight-core machine.
 
 | Target | What it runs |
 |---|---|
@@ -177,22 +177,21 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint | clean with Verilator `-Wall` and slang, with and without the checkers | `make lint` |
-| Elaboration | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit and top-level tests | 211 of the 212 listed rows of the controller pass; `regress_hp_all_bank` fails as a known issue (the requirement's high-priority bound in all-bank mode) | `make test` |
+| Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
+| Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
+| Unit and top-level tests | 341 of the 346 listed rows pass. The controller's 212 rows pass except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode). The training unit's 126 bench, unit and model rows pass except `trn_recenter_span8`, and the system bench's 8 rows pass except `sys_random` seeds 1 to 3. All five are known issues | `make test` |
 | Random regression | 200 of 200 seeds pass, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode | `make regress` |
-| Mutants | 52 rows in two draws: 44 killed, 5 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`); m45 left the table with the line it mutated | `make mutants` |
-| Formal proofs | the 12 proofs of the controller pass, with the depths and sizes in `formal/README.rst`; `sched_grant` and `sched_timing` passed in a second run after reaching the 600 s limit on a loaded machine | `make formal` |
-| Line and branch coverage | 99.7 % of lines (2884 of 2892) and 99.2 % of branches (1046 of 1054) of the RTL, with 4 exclusions that have reasons | `make coverage` |
+| Mutants | 52 rows in two draws, all on the controller: 44 killed, 5 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`); m45 left the table with the line it mutated. No draw covers the training unit yet | `make mutants` |
+| Formal proofs | 27 of 27 pass: the controller's 12 and the training unit's 15 (mux ownership, read steps only between read bursts, commands only inside the window, the window bound, and the eye finder against a reference function), with the depths and sizes in `formal/README.rst` | `make formal` |
+| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons. The training unit is not measured yet | `make coverage` |
 | Test-plan cover points | 17 of 17 items with every bin hit | `make coverage` |
-| Equivalence | the synthesized netlist of the full design is equal to the RTL | `make eqcheck` |
-| Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset | `make gls` |
+| Equivalence | the synthesized netlist of the full controller is equal to the RTL | `make eqcheck` |
+| Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset, in a run before the latest refresh and scheduler changes | `make gls` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
-The coverage run rebuilds every testbench with Verilator and reruns every row of both lists. Every row
-passed under Verilator except `regress_hp_all_bank` seed 27, a known issue whose data counts for the cover
-points alone. The coverage figures were measured before the refresh hold window was added and the other
-queue's row hits were taken out of the scheduler.
+The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their rows.
+Every row passed under Verilator except `regress_hp_all_bank` seed 27, a known issue whose data counts for the
+cover points alone.
 
 ## Known issues
 
