@@ -16,10 +16,16 @@ package fly_trn_pkg;
   localparam int CODE_MAX = (1 << CODE_W) - 1;
   localparam int VALUE_W = 16;
   localparam int CNT_W = 16;
-  localparam int K_W = 16;
-  localparam int K_FRAC = 12;
-  localparam int APPLIED_W = 16;
   localparam int DELTA_W = 12;
+
+  // drift state: delays and drift sums in picoseconds with PS_FRAC fraction bits, offsets in codes
+  localparam int PS_W = 16;
+  localparam int PS_FRAC = 4;
+  localparam int RUN_PS_W = 24;
+  localparam int SCALE_W = 16;
+  localparam int SCALE_FRAC = 12;
+  localparam int OFF_W = 9;
+  localparam int MOVE_W = OFF_W + 1;
   localparam int VOTE_W = 8;
   localparam int CA_W = 6;
 
@@ -110,16 +116,19 @@ package fly_trn_pkg;
     F_WR_DQ   = 4'd7,
     F_VREF_CA = 4'd8,
     F_VREF_DQ = 4'd9,
-    F_BASE    = 4'd10,
-    F_K       = 4'd11,
-    F_NONE    = 4'd15
+    F_D0       = 4'd10,
+    F_WR_OFF   = 4'd11,
+    F_RD_OFF   = 4'd12,
+    F_GATE_OFF = 4'd13,
+    F_RD_MOVE  = 4'd14,
+    F_NONE     = 4'd15
   } field_e;
 
-  // osc_applied: signed sum of the oscillator changes written to a lane's wr_dq codes
+  // d0, e0_rd and e0_gate: the drift state at which the set point's codes were trained
   typedef struct packed {
-    logic [LANES-1:0][APPLIED_W-1:0]              osc_applied;
-    logic [LANES-1:0][K_W-1:0]                    k;
-    logic [LANES-1:0][CNT_W-1:0]                  base;
+    logic [LANES-1:0][PS_W-1:0]                   e0_gate;
+    logic [LANES-1:0][PS_W-1:0]                   e0_rd;
+    logic [LANES-1:0][PS_W-1:0]                   d0;
     logic [CODE_W-1:0]                            vref_dq;
     logic [CODE_W-1:0]                            vref_ca;
     logic [LANES-1:0][LANE_BITS-1:0][CODE_W-1:0]  wr_dq;
@@ -131,6 +140,13 @@ package fly_trn_pkg;
     logic [CODE_W-1:0]                            cs;
     logic [CODE_W-1:0]                            ca;
   } rank_codes_t;
+
+  // tracking offsets of one rank of one channel, signed, added to the trained codes at the outputs
+  typedef struct packed {
+    logic [LANES-1:0][OFF_W-1:0] gate;
+    logic [LANES-1:0][OFF_W-1:0] rd_dqs;
+    logic [LANES-1:0][OFF_W-1:0] wr_dq;
+  } rank_offs_t;
 
   // sweep of one step
   typedef struct packed {
@@ -165,6 +181,9 @@ package fly_trn_pkg;
     logic [INTERVAL_W-1:0] osc_interval;
     logic [OP_W-1:0]       mr2;
     logic                  fsp;
+    logic [RUN_PS_W-1:0]   osc_ps;
+    logic [SCALE_W-1:0]    code_scale;
+    logic [PS_W-1:0]       code_ps;
   } sp_cfg_t;
 
   typedef struct packed {

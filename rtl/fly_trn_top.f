@@ -16,7 +16,9 @@ rtl/fly_trn_trial_if.sv
 rtl/fly_trn_codes_if.sv
 rtl/fly_trn_ld_if.sv
 rtl/fly_trn_trk_if.sv
+rtl/fly_trn_drift_if.sv
 rtl/fly_trn_ram.sv
+rtl/fly_trn_offset.sv
 rtl/fly_trn_regs.sv
 rtl/fly_trn_ctl_pll.sv
 rtl/fly_trn_ctl_fc.sv
@@ -36,8 +38,10 @@ rtl/fly_trn_cmp.sv
 rtl/fly_trn_eye_bit.sv
 rtl/fly_trn_eye_wr.sv
 rtl/fly_trn_eye.sv
+rtl/fly_trn_store_code.sv
 rtl/fly_trn_store.sv
 rtl/fly_trn_track_rank.sv
+rtl/fly_trn_div.sv
 rtl/fly_trn_track_osc.sv
 rtl/fly_trn_track_vote.sv
 rtl/fly_trn_track.sv

@@ -100,6 +100,7 @@ module fly_trn_top
   fly_trn_codes_if u_codes_if ();
   fly_trn_ld_if    u_ld_if ();
   fly_trn_trk_if   u_trk_if ();
+  fly_trn_drift_if u_drift_if ();
   fly_trn_op_if    u_op_if [NUM_CH] ();
   fly_trn_bus_if   u_bus_if [NUM_CH] ();
   fly_trn_rd_if    u_rd_if [NUM_CH] ();
@@ -192,6 +193,8 @@ module fly_trn_top
     .win     (u_win_if.store),
     .trial   (u_trial_if.store),
     .ld      (u_ld_if.store),
+    .drift   (u_drift_if.store),
+    .mon     (u_mon_if.sink),
     .codes   (u_codes_if.store),
     .stat    (u_stat_if.store)
   );
@@ -212,6 +215,7 @@ module fly_trn_top
     .mon           (u_mon_if.sink),
     .code          (u_trk_code_if.writer),
     .codes         (u_codes_if.sink),
+    .drift         (u_drift_if.track),
     .stat          (u_stat_if.track)
   );
 
@@ -219,6 +223,7 @@ module fly_trn_top
   fly_trn_mux u_mux (
     .clk             (clk),
     .rst_n           (trn_rst_n),
+    .mc_rst_n        (mc_rst_n),
     .mc_cmd_valid    (mc_cmd_valid),
     .mc_cmd          (mc_cmd),
     .mc_cs           (mc_cs),

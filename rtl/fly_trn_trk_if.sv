@@ -17,6 +17,7 @@ interface fly_trn_trk_if;
   logic                             osc_abort;
   logic                             rd_go;
   logic                             switched;
+  logic                             fc_busy;
 
   modport track(
     output osc_req,
@@ -30,7 +31,8 @@ interface fly_trn_trk_if;
     input  osc_end,
     input  osc_abort,
     input  rd_go,
-    input  switched
+    input  switched,
+    input  fc_busy
   );
   modport ctl(
     input  osc_req,
@@ -44,6 +46,7 @@ interface fly_trn_trk_if;
     output osc_end,
     output osc_abort,
     output rd_go,
-    output switched
+    output switched,
+    output fc_busy
   );
 endinterface
