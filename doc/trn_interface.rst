@@ -31,8 +31,9 @@ Reset of the unit
 
 ``trn_rst_n`` clears control state only: the sequencer, the window and its handshakes, the command engines and
 comparators, the eye finder, the tracking counters and timers, and every register of `Registers`_ (they
-return to their reset values). The code store is data state and keeps its contents, and so does
-``STATUS.ACTIVE_SP``. A reset of the unit alone in mission mode therefore leaves the PHY's codes, the DRAM and
+return to their reset values). The code store, the offsets and the drift state (see `Drift state and
+offsets`_) are data state and keep their contents, and so does ``STATUS.ACTIVE_SP``. The owner queue of the
+read data and the rank power state are reset by ``mc_rst_n`` alone. A reset of the unit alone in mission mode therefore leaves the PHY's codes, the DRAM and
 the controller's traffic untouched. The store's data has no reset at all, so software fills it with the
 default codes after power-up (see `Programming sequence`_).
 
@@ -41,20 +42,21 @@ From the first rising edge of ``clk`` at which ``trn_rst_n`` is low, and for as 
 * ``mc_phyupd_req``, ``mc_init_complete`` and ``pll_req`` are low;
 * the command group belongs to the controller, so every controller group passes to the PHY as in mission
   mode;
-* the code outputs carry the active registers, with no sweep code in place.
+* the code outputs carry the tracked codes, with no sweep code in place.
 
 ``pready``, ``pslverr``, ``prdata`` and ``irq`` are low in every cycle in which ``trn_rst_n`` is low, from the
 first one on. No APB transfer is accepted in reset, and a transfer whose access phase falls in the first cycle
 after the reset completes normally.
 
-After the reset the frequency-change agent recovers. It waits until ``pll_ack`` is low. If a load of the
-active registers was cut off by the reset, and ``mc_rst_n`` was high in the last cycle of the unit's reset and
-still is, it loads ``ACTIVE_SP`` again. (With the controller in reset the DRAM is initialized again, and its
-first frequency change loads the codes anyway.) The store marks a load in progress in
-a flag that the reset does not clear, and the old set point's RAM words were written back before that load
-began, so no code is lost. Then, if ``mc_init_start`` is high, the agent takes it as a new request and runs the
-whole change of `Frequency change`_ (write-back, PLL, load). Otherwise it raises ``mc_init_complete`` without
-a PLL request. ``STATUS.FC_BUSY`` is high during the recovery, which raises no event. A reset during
+After the reset the frequency-change agent recovers. It waits until ``pll_ack`` is low. If ``mc_init_start``
+is high, it takes it as a new request and runs the whole change of `Frequency change`_ (write-back, PLL,
+load). Otherwise, if a load of the active registers was cut off by the reset, and ``mc_rst_n`` was high in the
+last cycle of the unit's reset and still is, it loads ``ACTIVE_SP`` again with its offsets, and then raises
+``mc_init_complete`` without a PLL request. (With the controller in reset the DRAM is initialized again, and
+its first frequency change loads the codes anyway.) The store marks a load in progress in a flag that the reset
+does not clear, writes nothing back while the flag is set, and the old set point's RAM words were written back
+before that load began, so no code is lost. After a reset of the unit every word of the active registers
+counts as changed, so the next write-back writes them all. ``STATUS.FC_BUSY`` is high during the recovery, which raises no event. A reset during
 command-bus training of another set point leaves the PLL at that set point until the next frequency change,
 and the DRAM in CBT mode, so software must initialize the DRAM again (its initialization script brings the PHY
 to set point 0 with a frequency change) and run CBT again. At power-up the controller is in reset as well, so
@@ -66,8 +68,9 @@ Reset of the controller
 While ``mc_rst_n`` is low the unit treats the controller as idle. It drops ``mc_phyupd_req`` and raises no
 window request, and a window whose acknowledge falls is withdrawn (see `Withdrawn acknowledge`_). The
 controller's reset drops ``mc_init_start``, which withdraws a frequency change in progress (see `Frequency
-change`_). Every rank returns to the awake state, the oscillator interval timer restarts when ``mc_rst_n``
-rises, and the read-tracking vote counters and pending read steps are cleared. A training start or tracking
+change`_). Every rank returns to the awake state, the owner queue of the read data empties, the oscillator
+interval timer restarts when ``mc_rst_n`` rises, and the read-tracking vote counters, pending read steps and
+pending write offsets are cleared. A training start or tracking
 request made while ``mc_rst_n`` is low waits and raises its window request after ``mc_rst_n`` rises. The
 controller then holds the request until its first software-started script has run.
 
@@ -205,9 +208,13 @@ window (see `Bus ownership`_). While the unit owns it, the command group comes f
 from the controller are dropped. The controller issues none in that time, because it has acknowledged the PHY
 update. Write data and read enables are merged: ``phy_wrdata_en`` = ``mc_wrdata_en`` | the unit's write
 enable, with the unit's data and mask in its own cycles, and ``phy_rddata_en`` = ``mc_rddata_en`` | the
-unit's read enable. Read data returns in order. The unit counts its outstanding read beats per channel (one
-for each of its ``rddata_en`` cycles) and takes each returning beat while that count is not zero, so such a
-beat is not passed to the controller. Every other beat goes to the controller. ``phy_rddata_dmi``,
+unit's read enable. Read data returns in the order of the read enables. For each channel
+the unit keeps an in-order queue of the owner of every ``phy_rddata_en`` cycle, the unit or the controller,
+and each returning beat goes to the owner at the head of the queue: a controller beat raises
+``mc_rddata_valid`` and a beat of the unit does not. A beat that finds the queue empty goes to the controller.
+The queue is reset by ``mc_rst_n`` and not by ``trn_rst_n``, so no beat reaches the controller that it did not
+request and none that it requested is lost. It has 32 entries, so ``RDLAT`` of every set point must be at most
+30. ``phy_rddata_dmi``,
 ``phy_sample_valid`` and ``phy_sample`` go only to the unit.
 
 Bus ownership
@@ -224,8 +231,8 @@ owner returns to the controller at a clock edge, and ``mc_phyupd_req`` falls in 
 then drops ``mc_phyupd_ack``. The unit raises a new request only while the acknowledge is low.
 
 A window is requested for each training start (or each step with ``WIN_PER_STEP``), each oscillator round,
-each re-centring pass and each read-step window. Requests that meet wait and are served one window at a time.
-When no window is held, read steps go first, then an oscillator round, then a re-centring pass, then the
+each re-centring pass and each step window. Requests that meet wait and are served one window at a time.
+When no window is held, the step window goes first, then an oscillator round, then a re-centring pass, then the
 training start. A start with one window holds it until the start ends, and with ``WIN_PER_STEP`` tracking
 can run between its steps. The unit raises no new ``mc_phyupd_req`` while a frequency change is in progress
 and keeps one that is already high.
@@ -234,7 +241,7 @@ Deadlines
 ~~~~~~~~~
 
 A training window may last ``TRN_DEADLINE`` cycles from the rise of ``mc_phyupd_ack``, and a tracking,
-read-step or re-centring window ``TRK_DEADLINE`` cycles. At its deadline the unit issues no further command.
+step or re-centring window ``TRK_DEADLINE`` cycles. At its deadline the unit issues no further command.
 An operation that a command engine has already taken completes its issue (at most a whole point: ``REPEATS``
 transfers with their gaps and write data), and in CBT of another set point a PLL move in progress finishes and
 the PLL returns to the active set point. The outstanding read data and samples are drained within ``TIMEOUT``
@@ -243,7 +250,7 @@ of that operation, plus the PLL's return where it applies, plus ``TIMEOUT`` plus
 acknowledge rose. The unit reports the
 DEADLINE error. A training start ends with its window: ``BUSY`` falls, the steps not yet finished do not run,
 and the step that was cut off writes no result. A tracking window that reaches its deadline writes no
-oscillator result and applies no read step. Software must program both deadlines above zero.
+oscillator result and applies no read step or write offset. Software must program both deadlines above zero.
 
 Withdrawn acknowledge
 ~~~~~~~~~~~~~~~~~~~~~
@@ -266,15 +273,21 @@ the unit is at rest. When ``mc_init_start`` is high while ``mc_init_complete`` i
 request:
 
 #. It latches the target set point from ``mc_init_freq`` and drops ``mc_init_complete``. ``FC_BUSY`` rises.
-#. It writes the active registers back to the RAM words of ``ACTIVE_SP``, so the tracked codes are kept.
+#. It writes back to the RAM words of ``ACTIVE_SP`` those words of the active registers that training or the
+   code window changed since they were loaded, so no trained result is lost. Tracking changes no word, so a
+   change in mission mode usually writes nothing back.
 #. It moves the PLL to the target (see `PLL handshake`_). The clock may change from here on.
-#. It loads the target's RAM words into the active registers, and ``ACTIVE_SP`` becomes the target.
+#. It loads the target's RAM words into the active registers, and ``ACTIVE_SP`` becomes the target. It then
+   computes the target's write, read and gate offsets from the present drift state and the target's
+   references (see `Drift state and offsets`_), with no threshold, so a set point that was idle while the
+   delays drifted comes back with offsets for the present delays. Pending read steps and write offsets were
+   dropped when the change was taken.
 #. It raises ``mc_init_complete`` and waits for ``mc_init_start`` to fall. ``FC_BUSY`` falls and the SWITCH
    event is raised.
 
 After the change, an oscillator round is requested if ``TRK_AFTER_SWITCH`` and ``OSC_EN`` are set, and a
-re-centring pass if ``RECENTER_AFTER_SWITCH`` is set, because the new set point's codes were not tracked while
-it was idle. A change to the set point that is already active runs all the steps and leaves the codes as they
+re-centring pass if ``RECENTER_AFTER_SWITCH`` is set, so the offsets computed at the load are measured
+again at once. A change to the set point that is already active runs all the steps and leaves the codes as they
 were. The controller never requests set point 3.
 
 The unit's own cycles in the handshake, from the rise of ``mc_init_start`` to the rise of
@@ -283,7 +296,8 @@ The unit's own cycles in the handshake, from the rise of ``mc_init_start`` to th
 If ``mc_init_start`` falls while ``mc_init_complete`` is low (the controller's handshake timed out, or the
 controller was reset), the request is withdrawn. The unit finishes the step in progress. If the PLL has moved,
 it moves it back to the old set point. If the active registers have been loaded with the target, it loads the
-old set point again, whose RAM words were written back in step 2, so no tracked code is lost. It then raises
+old set point again, whose RAM words were written back in step 2, and computes its offsets again from the same
+drift state, so the old codes and offsets return. It then raises
 ``mc_init_complete``. A withdrawn change raises no event and requests no tracking.
 
 The agent is independent of windows. The controller never runs a switch inside a PHY-update window, and the
@@ -345,7 +359,7 @@ Codes
 -----
 
 All delay and Vref codes are 8 bits (0 to 255). For each channel and rank the unit keeps the codes below. The
-oscillator base counts and K values are 16 bits.
+references d0, e0_rd and e0_gate are 16 bits.
 
 ============= ======== ===========================================================================================
 Code          Per      Meaning
@@ -359,12 +373,14 @@ rd_dq         bit      read deskew of each DQ and DMI
 wr_dq         bit      write DQ launch of each DQ and DMI relative to the lane's DQS
 vref_ca       rank     MR12 value found by CBT, not driven to the PHY
 vref_dq       rank     MR14 value found by the write eye, not driven to the PHY
-base          lane     oscillator count at training (base count), not driven to the PHY
-k             lane     tracking scale, unsigned with 12 fractional bits, not driven to the PHY
+d0            lane     D of the die when the set point was trained, 1/16 ps, 0: not tracked, not driven
+e0_rd         lane     E\ :sub:`rd` when rd_dqs was trained, signed, 1/16 ps, not driven to the PHY
+e0_gate       lane     E\ :sub:`gate` when gate was trained, signed, 1/16 ps, not driven to the PHY
 ============= ======== ===========================================================================================
 
-The code outputs carry the active registers of each channel and rank. During a sweep the rank under training
-carries the swept code in place of one field, on both channels:
+The code outputs carry the tracked codes of each channel and rank: the active registers, with the offsets
+added to wr_dq, rd_dqs and gate (see `Drift state and offsets`_). During a sweep the rank under training
+carries the swept code, with no offset, in place of one field, on both channels:
 
 =========== ========================================================================================
 Swept field Codes of the rank under training
@@ -396,14 +412,12 @@ Word Contents
 4    byte 0 rd_dq lane 0 DMI, 1 rd_dq lane 1 DMI, 2 wr_dq lane 0 DMI, 3 wr_dq lane 1 DMI, 4 wr_dqs lane 0,
      5 wr_dqs lane 1, 6 gate lane 0, 7 gate lane 1
 5    byte 0 rd_dqs lane 0, 1 rd_dqs lane 1, 2 rd_vref lane 0, 3 rd_vref lane 1, 4 vref_dq, 5 to 7 zero
-6    [15:0] base lane 0, [31:16] k lane 0, [47:32] base lane 1, [63:48] k lane 1
-7    byte 0 ca, 1 cs, 2 vref_ca, [39:24] applied lane 0, [55:40] applied lane 1, byte 7 zero
+6    [15:0] d0 lane 0, [31:16] d0 lane 1, [47:32] e0_rd lane 0, [63:48] e0_rd lane 1
+7    byte 0 ca, 1 cs, 2 vref_ca, [39:24] e0_gate lane 0, [55:40] e0_gate lane 1, byte 7 zero
 ==== ===================================================================================================
 
-The applied field of a lane is the signed sum of the oscillator changes written to its wr_dq codes since
-they were last trained (see `Oscillator rounds`_). A write of the lane's base by the BASE step, or of any of its wr_dq codes by the write
-eye, sets it to 0, and the default fill clears it. Code-window writes of word 6 or of the wr_dq words leave it
-as it is, so software that moves codes itself also writes word 7.
+The offsets are not kept in the store's words. A code-window write of word 6 or 7 changes the references
+and leaves the offsets in use as they are, until the next load computes them again.
 
 The active set point's words of both channels and ranks are held in the active registers, which drive the
 PHY. The RAM holds the other two set points. Its words of the active set point are stale until the next
@@ -416,7 +430,8 @@ Default fill
 ``CMD.FILL`` writes every word of the three set points, both channels and both ranks, in the RAM and in the
 active registers, and sets ``ACTIVE_SP`` to 0. Every rd_dq and wr_dq code, DMI included, becomes ``DEF_DQ``.
 wr_dqs, gate, rd_dqs, rd_vref, vref_dq, ca, cs and vref_ca take ``DEF_WR_DQS``, ``DEF_GATE``, ``DEF_RD_DQS``,
-``DEF_RD_VREF``, ``DEF_VREF_DQ``, ``DEF_CA``, ``DEF_CS`` and ``DEF_VREF_CA``, and every base and k becomes 0.
+``DEF_RD_VREF``, ``DEF_VREF_DQ``, ``DEF_CA``, ``DEF_CS`` and ``DEF_VREF_CA``, and every d0, e0_rd and e0_gate
+becomes 0. The fill also clears every offset and the drift state, and drops pending steps and write offsets.
 ``FILL_BUSY`` is high while the fill runs (96 RAM words, one per cycle). Code writes and window accesses wait
 until it ends. A fill must not be started while ``BUSY``, ``TRK_BUSY``, ``WINDOW`` or ``FC_BUSY`` is high.
 
@@ -509,9 +524,9 @@ Vref. The results are wr_dq of each bit and (with a Vref sweep) vref_dq. The MR1
 FSP-WR set while the DRAM works from its FSP-OP set, so software must leave FSP-WR equal to FSP-OP (MR13
 OP[6] and OP[7]) while the write eye runs with a Vref sweep.
 
-BASE: an oscillator round (see `Oscillator rounds`_) on the ranks under training whose counts are written
-as the base of each lane instead of being applied. k is not changed. A count of 0 or 0xFFFF is not written
-and raises the OSC_COUNT error.
+BASE: an oscillator round (see `Oscillator rounds`_) on the ranks under training whose measured delays set
+D and d0 of the active set point, with the write offset set to 0, instead of being checked against the
+limit. A count of 0 or 0xFFFF sets nothing and raises OSC_COUNT.
 
 The results of the steps other than CBT go to the active registers. CBT of the active set point writes them
 too, and CBT of another set point writes its RAM words. Without a Vref sweep no Vref primitive, MR14 write or
@@ -541,14 +556,64 @@ narrowest width and chosen Vref (a channel group shows the same values in both l
 Tracking
 --------
 
+Tracking never rewrites a trained code. Every tracked code that drives the PHY is the trained code plus an
+offset, and the offsets of every set point are derived from one drift state, which is kept in picoseconds
+because the delays that drift do not depend on the set point.
+
+Drift state and offsets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The drift state holds, for each channel, rank and lane:
+
+* D, the present tDQS2DQ of the die, unsigned, in units of 1/16 ps, with a flag that D has been measured;
+* E\ :sub:`rd` and E\ :sub:`gate`, the drift sums of the read data loop and the read gate loop, signed, in units
+  of 1/16 ps, saturated to the signed 16-bit range.
+
+In x16 mode both lanes of a die take the same count, so their D values are equal. For each set point the
+store keeps the references at which that set point's codes were trained: d0, e0_rd and e0_gate of each lane
+(see `Codes`_). The active set point has three offsets for each channel, rank and lane, signed, from -256 to
+255: the write offset, added to every wr_dq code of the lane (DMI included), the read offset, added to
+rd_dqs, and the gate offset, added to gate. The code outputs carry
+
+* ``phy_wr_dq_code`` = wr_dq + write offset, ``phy_rd_dqs_code`` = rd_dqs + read offset and ``phy_gate_code`` =
+  gate + gate offset, each clamped to 0 to 255;
+* every other code as trained.
+
+The sum is registered from the active registers and the offsets, so a code or offset that the store takes in
+cycle *t* is seen at the outputs in cycle *t* + 2. The tracked read codes of a channel (rd_dqs, gate, rd_dq
+and rd_vref of both ranks) hold their value in every cycle in which a read burst of that channel is in flight
+or a read-type command of that channel is on ``phy_cmd``, and its tracked wr_dq codes hold while a write burst
+of that channel is in flight or a write-type command is on ``phy_cmd`` (bursts as in `Read tracking`_ and
+`Oscillator rounds`_). A change then reaches the outputs in the first cycle without, so no code of a burst
+changes under it. A clamp loses nothing, because the offset keeps its value and the code returns when the drift does.
+The offset of set point *s* for a drift value X with reference X0 and code scale S = ``CODE_SCALE`` of *s* is
+
+  offset = (S x (X - X0) + 2\ :sup:`15`) >>> 16, saturated to -256 to 255,
+
+with X and X0 in 1/16 ps and S in codes per picosecond with 12 fraction bits, so the product has 16 fraction
+bits and the shift rounds half up. The write offset uses D and d0, the read offset E\ :sub:`rd` and e0_rd, and
+the gate offset E\ :sub:`gate` and e0_gate. A die whose d0 is 0 is not tracked at that set point, and its
+write offset is 0.
+
+The references are taken when training writes a result of the active set point. A write-eye result of any
+bit of a lane sets that lane's d0 to D and its write offset to 0. A read-eye result for a lane's rd_dqs sets
+e0_rd to E\ :sub:`rd` and the read offset to 0, and a gate result sets e0_gate to E\ :sub:`gate` and the gate
+offset to 0. The BASE step sets D and d0 from the same measurement and the write offset to 0 (see `Oscillator
+rounds`_). A die trained before its first measurement therefore gets d0 = 0 and is tracked only after BASE.
+
+The drift state and the offsets are data state. ``trn_rst_n`` keeps them, and ``CMD.FILL`` clears them, with
+every D marked as not measured. While a frequency change is in progress the drift state does not change: the
+tracker holds its arithmetic until the change ends.
+
 Oscillator rounds
 ~~~~~~~~~~~~~~~~~
 
 Write timing is tracked with the DRAM's DQS interval oscillator while ``OSC_EN`` is set. A round is due
 ``OSC_INTERVAL`` x 256 cycles of the active set point after the end of the previous round, after ``OSC_EN``
 is set, after a frequency change or after ``mc_rst_n`` rises. An interval of 0 disables periodic rounds. A
-round is also requested by ``CMD.OSC_NOW``, after a frequency change with ``TRK_AFTER_SWITCH``, and after the
-SRX of a rank. Requests that arrive while a round is pending or running are merged into it.
+round is also requested by ``CMD.OSC_NOW``, after a frequency change with ``TRK_AFTER_SWITCH``, after the SRX
+of a rank, and at once by a measurement beyond the limit (below). Requests that arrive while a round is
+pending or running are merged into it.
 
 A round runs in one window with the tracking deadline, on the present ranks that are awake, on both channels:
 
@@ -556,77 +621,109 @@ A round runs in one window with the tracking deadline, on the present ranks that
    stop, MPC OSC_STOP (0x4D) to those ranks, because the DRAM's oscillator can then still be running. A stop
    of an oscillator that is not running does nothing.
 #. MPC OSC_START (0x4B) with ``phy_cs`` = those ranks, and a wait of ``OSC_RUN`` cycles.
-#. Without ``OSC_TIMER``, MPC OSC_STOP (0x4D) to the same ranks.
+#. Without ``OSC_TIMER``, MPC OSC_STOP (0x4D) to the same ranks, exactly ``OSC_RUN`` cycles after the
+   OSC_START command, so the oscillator runs for ``OSC_RUN`` cycles and ``OSC_PS`` is ``OSC_RUN`` times the
+   clock period. With ``OSC_TIMER`` the DRAM's own timer sets the run time, and ``OSC_PS`` must match it.
 #. A wait of ``T_OSCO``, then MRR MR18 and MRR MR19 to each of those ranks.
-#. When the data has returned, the bus is handed back, and the changes are computed and written.
+#. When the data has returned, the bus is handed back, and the delays are computed off the bus.
 
 The count of lane 0 is {MR19, MR18} from byte 0 of the MRR data. The count of lane 1 is taken from byte 1 in
-byte mode and from byte 0 with x16 dies. For each channel, rank and lane with a k that is not zero:
+byte mode and from byte 0 with x16 dies. Every count read goes to ``OSC_COUNTcr``. For each channel, rank and
+lane of the round:
 
 * a count of 0 or 0xFFFF is discarded and raises OSC_COUNT;
-* the correction since training is target = (k x (base - count)) >>> 12, signed, with an arithmetic shift,
-  and the change of this round is change = target - applied, where applied is the lane's sum of the changes
-  already written (word 7);
-* a change whose magnitude exceeds ``OSC_LIMIT`` is discarded and raises OSC_LIMIT;
-* a change whose magnitude is at least ``OSC_THRESHOLD`` and not zero is added to every wr_dq code of the
-  lane, DMI included, saturated to 0 to 255, and to the lane's applied sum (saturated to the signed 16-bit
-  range). A saturated code raises CLAMP, and applied still takes the whole change.
+* the measured delay is M = (``OSC_PS`` x 8) / count, truncated and saturated to 0xFFFF, which is
+  R / (2 x count) in units of 1/16 ps with R = ``OSC_PS`` of the active set point. A sequential divider
+  that the dies share computes it, one die after another;
+* in the BASE step, D and d0 of the active set point become M, the write offset becomes 0 and a held
+  candidate is dropped. The write of d0, which clears the write offset, waits for a write gap as a write
+  offset does;
+* otherwise, if D has not been measured, or M lies within ``OSC_LIMIT`` picoseconds of D, D becomes M and a
+  held candidate is dropped;
+* otherwise, if a candidate is held and M lies within ``OSC_LIMIT`` picoseconds of it, the candidate is
+  confirmed and D becomes M;
+* otherwise M becomes the die's candidate, OSC_LIMIT is raised, and a confirming round is requested at once.
+  Nothing is discarded for good: a true step of the delay, such as a long self-refresh at another
+  temperature, is followed within two rounds, and a single bad count is filtered.
 
-Because base stays at its trained value and each round writes only the difference to what is already
-applied, a drift that holds still moves the codes once, and rounding errors do not add up over rounds.
+When D of a die changes outside the BASE step, the write offset of the active set point is computed again
+(see `Drift state and offsets`_). If it differs from the offset in use by at least ``OSC_THRESHOLD`` codes
+(0 acts as 1), it becomes the die's pending write offset, replacing one that was pending. The ROUND event is
+raised when every die of the round has been processed. The write DQS codes are never changed by tracking.
+A candidate is control state and is dropped by ``trn_rst_n``.
 
-The write DQS codes are never changed by tracking. Every count read goes to ``OSC_COUNTcr``, and the ROUND
-event is raised at the end. ``OSC_LIMIT`` must be at most 255.
-
-Software computes k from the base count, so the unit divides nothing. The DQS-to-DQ delay is R / (2 x
-count), where R is the oscillator run time as the DRAM counts it, so a count change of one near the base
-moves the delay by R / (2 x base\ :sup:`2`). With *t*\ :sub:`code` the delay of one code, k = round(2\
-:sup:`12` x R / (2 x base\ :sup:`2` x *t*\ :sub:`code`)). For example, R = 960 ns, base = 1,600 (a delay of
-300 ps) and *t*\ :sub:`code` = 5 ps give 0.0375 codes a count and k = 154. A die whose k is 0 is not
-tracked.
+A pending write offset is applied only in a cycle in which no write burst of its channel was in flight in the
+cycle before. A write burst is in flight from its write-type command (WR, MWR or MPC WR FIFO) on ``phy_cmd``
+through its second ``phy_wrdata_en`` cycle. A write command in the cycle of the change holds the tracked write
+codes (see `Drift state and offsets`_), so no code changes under a burst. If the offset puts a wr_dq code of the lane outside 0 to 255, the code is
+clamped at the output and CLAMP is raised.
 
 Read tracking
 ~~~~~~~~~~~~~
 
 Read timing is tracked from the PHY's votes, with no window, by two loops for each channel, rank and lane. The
 rank is ``phy_vote_rank`` of the channel. The data loop (``RD_EN``) counts the phase-detector votes
-(``phy_pd_valid``, ``phy_pd_late``) and steps rd_dqs. The gate loop (``GATE_EN``) counts the gate reports
-(``phy_gate_valid``, ``phy_gate_late``) and steps gate. Each loop has a signed 8-bit saturating counter,
-incremented by a late vote and decremented by an early one. When its magnitude reaches ``VOTE_THRESHOLD``
-(data) or ``GATE_THRESHOLD`` (gate), a step of +1 or -1 becomes pending for that code and the counter clears.
-A threshold of 0 disables the loop's steps. A crossing in the direction of a step that is already pending
-leaves one step pending, and a crossing in the other direction cancels it. Clearing ``RD_EN`` or ``GATE_EN``
-clears that loop's counters and pending steps, and so does a change of the active set point, because the
-votes and steps belong to the old set point's codes. Votes are counted only while the controller owns the bus,
-so votes of the unit's own reads are never counted.
+(``phy_pd_valid``, ``phy_pd_late``) and steps the read offset. The gate loop (``GATE_EN``) counts the gate
+reports (``phy_gate_valid``, ``phy_gate_late``) and steps the gate offset. Each loop has a signed 8-bit
+saturating counter, incremented by a late vote and decremented by an early one. When its magnitude reaches
+``VOTE_THRESHOLD`` (data) or ``GATE_THRESHOLD`` (gate), a step of +1 or -1 becomes pending for that offset and
+the counter clears. A threshold of 0 disables the loop's steps. A crossing in the direction of a step that is
+already pending leaves one step pending, and a crossing in the other direction cancels it. Clearing ``RD_EN``
+or ``GATE_EN`` clears that loop's counters and pending steps, and so do the start of a frequency change and
+a change of the active set point, because the votes and steps belong to the old set point's codes. Votes are
+counted only while the controller owns the bus, so votes of the unit's own reads are never counted.
 
-A pending step is applied, with saturation, only in a cycle in which no read burst is in flight on its channel.
-A burst is in flight from its read-type command (RD, MRR, MPC RD FIFO or MPC RD DQ calibration) through its
-last returning beat. The new code is seen at the outputs in the next cycle. If a step stays pending for
-``GAP_TIMEOUT`` cycles (0 disables this), the unit requests a read-step window with the tracking deadline and
-applies every pending step in it. A saturated step raises CLAMP.
+A pending step is applied only in a cycle in which no read burst of its channel was in flight in the cycle
+before. A burst is in flight from its read-type command (RD, MRR, MPC RD FIFO or MPC RD DQ calibration) through
+its last returning beat, and a read command in the cycle of the step holds the tracked read codes, so no code
+changes under a burst. A step is not made while its code is clamped in the step's direction: a step up of a code whose
+trained value plus offset is 255 or more, or a step down of one at 0 or less, or a step that would take the
+offset outside -256 to 255, is dropped and raises CLAMP, so the drift sum cannot run away. An applied step
+adds ``CODE_PS`` of the active set point, with the step's sign, to the drift sum of its loop, so the drift it
+followed reaches every other set point at that set point's next load.
+
+Steps and write offsets that wait for a gap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+If a read step or a write offset stays pending for ``GAP_TIMEOUT`` cycles (0 disables this), the unit requests
+a step window with the tracking deadline and applies every pending step and write offset in it. Pending
+steps and write offsets are dropped when a frequency change starts, because the load computes the new set
+point's offsets from the drift state, and none becomes pending until the change ends. ``mc_rst_n`` low and
+``CMD.FILL`` drop them too.
 
 Re-centring
 ~~~~~~~~~~~
 
 ``CMD.RECENTER``, or a frequency change with ``RECENTER_AFTER_SWITCH``, requests a re-centring pass: a read
 eye, in one window with the tracking deadline, for every present awake rank on both channels, with no Vref
-sweep. It writes MR32, MR40, MR15 and MR20 first, and sweeps from lo = max(0, smallest rd_dqs of the rank -
-``RECENTER_SPAN``) to hi = min(255, largest rd_dqs + rd_dq of the rank + ``RECENTER_SPAN``), with the
-``CODE_STEP``, ``REPEATS`` and ``MIN_WIDTH`` of ``SWEEP_RDEYE``. The smallest and largest are taken over both
-channels and both lanes. Its results and errors are those of RDEYE for the active set point. It raises no
-event, and ``TRK_BUSY`` falls at its end. The pass finds the centre only when the sweep holds the whole eye, so
-``RECENTER_SPAN`` must be at least half the widest read eye plus the drift since the codes were last set. A
-narrower span cuts the runs at the ends of the sweep and moves the centres found.
+sweep. It writes MR32, MR40, MR15 and MR20 first, and for each rank sweeps from lo = max(0, smallest tracked
+rd_dqs of the rank - ``RECENTER_SPAN``) to hi = min(255, largest tracked rd_dqs + rd_dq of the rank +
+``RECENTER_SPAN``), with the ``CODE_STEP``, ``REPEATS`` and ``MIN_WIDTH`` of ``SWEEP_RDEYE``. The tracked
+rd_dqs is the trained code plus the read offset, and the smallest and largest are taken over both channels
+and both lanes.
+
+A run that includes the first or the last point of its sweep is cut, because one of its edges lies outside
+the sweep, and only a run with both edges inside its sweep counts as a bit's eye. If any bit of the rank
+passes at the first point of a sweep that starts above 0, or at the last point of a sweep that ends below
+255, the pass sweeps the rank again with that end moved to 0 or 255 (both ends if both are cut), and
+the results come from that second sweep alone. A bit whose longest counted run is narrower than
+``MIN_WIDTH``, or that has no counted run, raises EYE and its ``LANE_ERR.EYE`` bit and moves nothing.
+
+For each lane with at least one counted bit, the new read position is the smallest of centre\ :sub:`b` -
+rd_dq\ :sub:`b` over those bits, where centre\ :sub:`b` is the bit's centre as in `Eye finder`_ and rd_dq\
+:sub:`b` its trained deskew. A position below 0 is taken as 0. The read offset becomes that position less the trained rd_dqs, saturated to
+-256 to 255, and the change of the offset, times ``CODE_PS`` of the active set point, is added to
+E\ :sub:`rd`, as a step's is. No trained code changes. ``EYE_WIDTH`` and ``EYE_VREF`` are written as by RDEYE.
+The pass raises no event, and ``TRK_BUSY`` falls at its end.
 
 Rank power state
 ~~~~~~~~~~~~~~~~
 
 The unit follows each rank's self-refresh state from the controller's SRE (13) and SRX (14) commands as they
 pass (``mc_cmd_valid`` high, by ``mc_cs``). ``STATUS.SR`` shows it. A rank in self-refresh gets no command from
-the unit: a training start skips it and a tracking round leaves it out. Every rank is awake after
-``mc_rst_n`` and after ``trn_rst_n``. Power-down needs nothing, because the controller's PHY-update script
-wakes the ranks.
+the unit: a training start skips it and a tracking round leaves it out. The state is reset by ``mc_rst_n``,
+after which every rank is awake, and not by ``trn_rst_n``: it keeps following the commands while the unit is in
+reset. Power-down needs nothing, because the controller's PHY-update script wakes the ranks.
 
 Errors
 ------
@@ -645,9 +742,11 @@ Bit   Error      Case                                                       Acti
                                                                             start or tracking operation ends
 4     WITHDRAW   ``mc_phyupd_ack`` fell while ``mc_phyupd_req`` was high    as in `Withdrawn acknowledge`_
 5     START      a start was refused                                        nothing runs
-6     OSC_LIMIT  an oscillator change beyond ``OSC_LIMIT``                  the change is discarded
+6     OSC_LIMIT  a measured delay beyond ``OSC_LIMIT`` of D and of the      it is held as the candidate, and a
+                 candidate                                                  confirming round is requested
 7     OSC_COUNT  an oscillator count of 0 or 0xFFFF                         the count is discarded
-8     CLAMP      a tracking change or step saturated a code                 the code is clamped to 0 or 255
+8     CLAMP      a write offset puts a wr_dq code outside 0 to 255, or a    the output is clamped and the offset
+                 read step meets a clamped code                             kept, or the step is dropped
 9     SR_SKIP    a training start skipped a rank in self-refresh            the rank is not trained
 ===== ========== ========================================================== ==========================================
 
@@ -673,10 +772,8 @@ window requested, acknowledge low              the request falls. The controller
                                                without an acknowledge.
 window acknowledged, owner not yet switched    the request falls, the controller drops the acknowledge
 window in progress (unit owns the bus)         the owner returns to the controller. The unit's read data still due
-                                               reaches the controller, within ``RDLAT`` + 1 cycles of the reset,
-                                               before the data of any read that the controller issues after the
-                                               window, and the controller drops it because it has no read
-                                               outstanding. Write data still due is not driven. The sweep codes
+                                               is dropped by the owner queue and never reaches the controller.
+                                               Write data still due is not driven. The sweep codes
                                                leave the code outputs with the reset, so a read of the unit in
                                                flight can see its codes change, and a read whose ``rddata_en``
                                                had not yet been raised returns no data. The DRAM may be
@@ -687,8 +784,9 @@ CBT with the PLL at another set point          as above. The PLL stays at that s
                                                until the DRAM is initialized again.
 frequency change, write-back or PLL move       the active registers are whole. With ``mc_init_start`` still high
                                                the recovery runs the whole change again, write-back included.
-frequency change, load running                 the recovery first loads ``ACTIVE_SP`` (the old set point) again,
-                                               then runs the whole change if ``mc_init_start`` is still high
+frequency change, load running                 with ``mc_init_start`` still high the recovery runs the whole
+                                               change again, whose write-back writes nothing and whose load
+                                               replaces every word. Otherwise it loads ``ACTIVE_SP`` again
 frequency change, ``mc_init_start`` withdrawn  as the two rows above, without the change. The PLL may stay at the
 during the reset                               target until the next frequency change.
 default fill running                           the fill stops part way and must be started again
@@ -700,7 +798,10 @@ State when ``mc_rst_n`` falls                  Outcome
 ============================================== ========================================================================
 idle, or window requested and not acknowledged the request falls and is raised again after ``mc_rst_n`` rises if it
                                                is still needed
-window acknowledged or in progress             the acknowledge falls, which is a withdrawal (WITHDRAW error)
+window acknowledged or in progress             the acknowledge falls, which is a withdrawal (WITHDRAW error). The
+                                               owner queue empties, so the unit's read data still due goes to the
+                                               controller, which is in reset and drops it, and the unit may also
+                                               report TIMEOUT
 frequency change taken                         ``mc_init_start`` falls, which withdraws the change
 frequency change complete, start still high    ``mc_init_start`` falls and the handshake ends normally
 ============================================== ========================================================================
@@ -745,7 +846,7 @@ Offset      Name             Access Fields (reset value)
                                     [15:8] RECENTER_SPAN (32)
 0x010       TRN_DEADLINE     rw     [31:0] training window deadline (0x0100_0000)
 0x014       TRK_DEADLINE     rw     [15:0] tracking window deadline (4096), [23:16] TIMEOUT (64)
-0x018       OSC_LIMIT        rw     [11:0] OSC_THRESHOLD (1), [27:16] OSC_LIMIT (32)
+0x018       OSC_LIMIT        rw     [11:0] OSC_THRESHOLD (1), [27:16] OSC_LIMIT (20)
 0x01c       VOTE             rw     [7:0] VOTE_THRESHOLD (16), [15:8] GATE_THRESHOLD (16),
                                     [31:16] GAP_TIMEOUT (1024)
 0x020       MR_A             rw     [7:0] MR13 (0x00), [15:8] MR15 (0x55), [23:16] MR20 (0x55), [31:24] MR32 (0x5A)
@@ -777,12 +878,12 @@ Offset      Name             Access Fields (reset value)
 0x120       SWEEP_GATE       rw     sweep of read gate training, three words
 0x130       SWEEP_RDEYE      rw     sweep of the read eye, three words
 0x140       SWEEP_WREYE      rw     sweep of the write eye, three words
-0x200       SP0              rw     set point 0, five words
-0x220       SP1              rw     set point 1, five words
-0x240       SP2              rw     set point 2, five words
+0x200       SP0              rw     set point 0, seven words
+0x220       SP1              rw     set point 1, seven words
+0x240       SP2              rw     set point 2, seven words
 =========== ================ ====== =============================================================================
 
-Word +0xc of each sweep and words +0x14 to +0x1c of each set point are unmapped, as is every address not listed.
+Word +0xc of each sweep and word +0x1c of each set point are unmapped, as is every address not listed.
 
 Commands
 ~~~~~~~~
@@ -819,10 +920,11 @@ Field                           Meaning
 ``RECENTER_AFTER_SWITCH``       request a re-centring pass after every frequency change
 ``RECENTER_SPAN``               codes searched on each side of the current read codes in a re-centring pass
 ``TRN_DEADLINE``                longest training window, from the acknowledge's rise
-``TRK_DEADLINE``                longest tracking, read-step or re-centring window, from the acknowledge's rise
+``TRK_DEADLINE``                longest tracking, step or re-centring window, from the acknowledge's rise
 ``TIMEOUT``                     cycles from a command to its read data or sample before a timeout error
-``OSC_THRESHOLD``               smallest code change that an oscillator round applies (0 acts as 1)
-``OSC_LIMIT``                   largest code change that an oscillator round applies
+``OSC_THRESHOLD``               smallest change of a write offset, in codes, that a round applies (0 acts as 1)
+``OSC_LIMIT``                   largest change of a die's delay, in whole picoseconds, that a round takes
+                                without a confirming round
 ``VOTE_THRESHOLD``              votes that step a read DQS code (0 disables the step)
 ``GATE_THRESHOLD``              votes that step a gate code (0 disables the step)
 ``GAP_TIMEOUT``                 cycles a read step may wait for a gap before a window is requested (0 never)
@@ -852,7 +954,7 @@ Word    Bits   Field        Meaning (reset value)
 +0x8    23:16  EDGE_OFFSET  signed code offset added to an edge (0)
 ======= ====== ============ =====================================================================================
 
-Each set point has five words. Every value is in cycles of that set point's clock.
+Each set point has seven words. Every value of the first five is in cycles of that set point's clock.
 
 ======= ====== ============= ============================================================ ==================
 Word    Bits   Field         Meaning                                                      Reset SP0, 1, 2
@@ -873,6 +975,9 @@ Word    Bits   Field         Meaning                                            
 +0x0c   31:16  OSC_RUN       oscillator run time                                          512, 256, 128
 +0x10   15:0   OSC_INTERVAL  oscillator round interval in units of 256 cycles, 0 never    0, 0, 0
 +0x10   16     FSP           FSP that holds the set point's mode registers                0, 1, 1
++0x14   23:0   OSC_PS        oscillator run time as the DRAM counts it, in ps (R)         960000 each
++0x18   15:0   CODE_SCALE    codes per picosecond, 12 fraction bits (S)                   1119, 560, 280
++0x18   31:16  CODE_PS       picoseconds per code, 4 fraction bits (P)                    59, 117, 234
 ======= ====== ============= ============================================================ ==================
 
 The reset values of the set points follow the timing profile of the controller's test plan. ``GUARD`` covers
@@ -887,7 +992,7 @@ Status and results
 Field         High or value
 ============= ======================================================================================================
 BUSY          a training start is running
-TRK_BUSY      an oscillator round, a read-step window or a re-centring pass is running
+TRK_BUSY      an oscillator round, a step window or a re-centring pass is running
 WINDOW        the unit holds ``mc_phyupd_req`` high
 FC_BUSY       a frequency change is in progress, from ``mc_init_start`` to the fall of ``mc_init_start`` after
               ``mc_init_complete`` rose, and during the recovery after a reset of the unit
@@ -918,7 +1023,8 @@ The code window reads and writes whole 64-bit words of the code store (see `Code
 selects the word by set point, channel, rank and word. A write of one to ``WIN_CMD.READ`` copies the word
 into ``WIN_DATA_LO`` and ``WIN_DATA_HI``. A write of one to ``WIN_CMD.WRITE`` writes them into the word. A
 word of the active set point is read from and written to the active registers, so a write there changes the
-PHY's codes in the cycle after the store takes it. Other words are in the RAM.
+PHY's codes two cycles after the store takes it, or after the burst that holds them (see `Drift state and
+offsets`_). Other words are in the RAM.
 
 The access does not hold the APB bus. ``STATUS.WIN_BUSY`` rises in the cycle after the access phase of the
 ``WIN_CMD`` write and falls within 256 cycles. From the first cycle in which it is low again, the data
@@ -955,7 +1061,9 @@ From power-up, software brings the unit, the controller and the DRAM up in this 
    ``STATUS.FILL_BUSY`` is low. Set point 0 is now active with the default codes.
 #. Program ``DEV``, the sweeps, the set points, ``MR_A``, ``MR_B``, ``LFSR_SEED``, the deadlines and
    ``TIMEOUT``. ``TIMEOUT`` must exceed ``RDDATA_EN`` + ``RDLAT`` + 2 of every set point and the PHY's sample
-   latency.
+   latency. ``OSC_PS`` is the oscillator run time in picoseconds, ``CODE_SCALE`` = round(4096 / *t*\
+   :sub:`code`) and ``CODE_PS`` = round(16 x *t*\ :sub:`code`), with *t*\ :sub:`code` the delay of one code
+   at the set point in picoseconds.
 #. Release ``mc_rst_n`` and run the controller's initialization. Its script brings the PHY to set point 0
    through the frequency-change handshake before the DRAM leaves reset, and leaves refresh disabled. The
    controller's PHY-update script must end with a wait of at least the largest gap of the active set point.
@@ -968,9 +1076,6 @@ From power-up, software brings the unit, the controller and the DRAM up in this 
    other steps there (``STEPS`` = 0x3E, ``TARGET_SP`` = 1). Read vref_dq (word 5, byte 4) and place it in the
    MRW of MR14 in the same switch script. Do the same for set point 2, and switch back to set point 0. The
    MR12 and MR14 values of set point 0 are placed in its switch script in the same way.
-#. For each set point, channel, rank and lane, read the base count (word 6), compute k as in `Oscillator
-   rounds`_ and write it into word 6 through the code window. A word of the active set point is written to
-   the active registers, and the others to the RAM.
 #. Program ``OSC_INTERVAL`` of each set point, the thresholds, limits and ``GAP_TIMEOUT``, set the tracking
    enables in ``TRK_CTRL`` and ``IRQ_ENABLE``, and enable the controller's refresh and traffic.
 
@@ -992,8 +1097,21 @@ window end                           ``mc_phyupd_req`` falls within the deadline
                                      the rise of ``mc_phyupd_ack``
 withdrawal                           the command group belongs to the controller again by the second cycle
                                      after the first cycle with the acknowledge low
-read-tracking step                   applied within ``GAP_TIMEOUT`` cycles of becoming pending, or a read-step
+read step or write offset            applied within ``GAP_TIMEOUT`` cycles of becoming pending, or a step
                                      window is requested
+oscillator arithmetic                the ROUND event within 256 cycles of the fall of ``mc_phyupd_req`` that
+                                     ends the round, when no frequency change starts meanwhile
+write tracking accuracy              once a round's write offsets are applied, every wr_dq code of the active
+                                     set point within ``OSC_THRESHOLD`` + 1 codes of the channel model's
+                                     write-eye centre, for any tDQS2DQ drift within the model's range
+tracking accuracy after a switch     at the first mission write and read after a frequency change, however far
+                                     the delays drifted while the set point was idle: every wr_dq code of the
+                                     loaded set point within ``OSC_THRESHOLD`` + 1 codes of the channel
+                                     model's centre plus the drift since the last round, and every tracked
+                                     rd_dqs and gate code within one code plus one step of the loop at the set
+                                     point where it last stepped (``CODE_PS`` of that set point, in the loaded
+                                     set point's codes) plus the drift since that step. A code held at a clamp
+                                     is reported (CLAMP) and not counted
 code window access                   ``WIN_BUSY`` falls within 256 cycles
 eye-mode accuracy                    with ``CODE_STEP`` = 1, every code within one code of the channel model's
                                      eye centre, for eyes at least 8 codes wide
