@@ -11,26 +11,40 @@ module fly_trn_store
   fly_trn_win_if.store   win,
   fly_trn_trial_if.store trial,
   fly_trn_ld_if.store    ld,
+  fly_trn_drift_if.store drift,
+  fly_trn_mon_if.sink    mon,
   fly_trn_codes_if.store codes,
   fly_trn_stat_if.store  stat
 );
 
   localparam int BYTES = STORE_DATA_W / 8;
-  localparam int BYTE_W = $clog2(BYTES);
   localparam int SP_WORDS = NUM_CH * NUM_RANKS * STORE_WORDS;
   localparam int SP_IDX_W = $clog2(SP_WORDS);
   localparam int FILL_WORDS = NUM_SP * SP_WORDS;
   localparam int STEP_W = $clog2(FILL_WORDS + 1);
-  localparam int SUM_W = DELTA_W + 1;
+  localparam int DIE_W = CH_W + RANK_W + LANE_W;
+  localparam int LAST_DIE = NUM_CH * NUM_RANKS * LANES - 1;
+  localparam int SUM_W = OFF_W + 1;
+  localparam int KIND_W = 2;
+  localparam int TAG_W = DIE_W + KIND_W;
+  localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(CODE_MAX);
 
   typedef enum logic [2:0] {
     S_IDLE      = 3'd0,
     S_ACCESS    = 3'd1,
     S_MERGE     = 3'd2,
     S_LOAD      = 3'd3,
-    S_WRITEBACK = 3'd4,
-    S_FILL      = 3'd5
+    S_OFFSETS   = 3'd4,
+    S_WRITEBACK = 3'd5,
+    S_FILL      = 3'd6
   } state_e;
+
+  // the three offsets of a lane
+  typedef enum logic [KIND_W-1:0] {
+    K_WRITE = 2'd0,
+    K_READ  = 2'd1,
+    K_GATE  = 2'd2
+  } kind_e;
 
   // word image of one rank's codes
   function automatic logic [STORE_DATA_W-1:0] get_word(rank_codes_t src,
@@ -51,10 +65,9 @@ module fly_trn_store
         data[5*CODE_W-1:0] = {src.vref_dq, src.rd_vref[1], src.rd_vref[0],
                               src.rd_dqs[1], src.rd_dqs[0]};
       end
-      STORE_WORD_W'(W_DIE): data = {src.k[1], src.base[1], src.k[0], src.base[0]};
+      STORE_WORD_W'(W_DIE): data = {src.e0_rd[1], src.e0_rd[0], src.d0[1], src.d0[0]};
       default: begin
-        data[3*CODE_W+2*APPLIED_W-1:0] = {src.osc_applied[1], src.osc_applied[0], src.vref_ca, src.cs,
-                                          src.ca};
+        data[3*CODE_W+2*PS_W-1:0] = {src.e0_gate[1], src.e0_gate[0], src.vref_ca, src.cs, src.ca};
       end
     endcase
     return data;
@@ -94,37 +107,55 @@ module fly_trn_store
         {result.vref_dq, result.rd_vref[1], result.rd_vref[0], result.rd_dqs[1],
          result.rd_dqs[0]} = merged[5*CODE_W-1:0];
       end
-      STORE_WORD_W'(W_DIE): {result.k[1], result.base[1], result.k[0], result.base[0]} = merged;
+      STORE_WORD_W'(W_DIE): {result.e0_rd[1], result.e0_rd[0], result.d0[1], result.d0[0]} = merged;
       default: begin
-        {result.osc_applied[1], result.osc_applied[0], result.vref_ca, result.cs, result.ca} =
-            merged[3*CODE_W+2*APPLIED_W-1:0];
+        {result.e0_gate[1], result.e0_gate[0], result.vref_ca, result.cs, result.ca} =
+            merged[3*CODE_W+2*PS_W-1:0];
       end
     endcase
     return result;
   endfunction
 
-  // code plus a signed change, saturated to the code range
-  function automatic logic [CODE_W:0] add_sat(logic [CODE_W-1:0] code, logic [DELTA_W-1:0] delta);
-    logic signed [SUM_W-1:0] sum;
-    sum = $signed({{(SUM_W - CODE_W) {1'b0}}, code}) + $signed({delta[DELTA_W-1], delta});
-    if (sum[SUM_W-1]) begin
-      return {1'b1, {CODE_W{1'b0}}};
-    end else if (sum[SUM_W-2:CODE_W] != '0) begin
-      return {1'b1, {CODE_W{1'b1}}};
-    end
-    return {1'b0, sum[CODE_W-1:0]};
+  // trained code plus a signed offset, before the clamp
+  function automatic logic signed [SUM_W-1:0] code_sum(logic [CODE_W-1:0] code,
+                                                       logic [OFF_W-1:0] offset);
+    return $signed({{(SUM_W - CODE_W) {1'b0}}, code}) + $signed({offset[OFF_W-1], offset});
   endfunction
 
-  // applied sum plus a change, saturated to the signed range
-  function automatic logic [APPLIED_W-1:0] add_applied(logic [APPLIED_W-1:0] applied,
-                                                       logic [DELTA_W-1:0] delta);
-    logic signed [APPLIED_W:0] sum;
-    sum = $signed({applied[APPLIED_W-1], applied})
-        + $signed({{(APPLIED_W + 1 - DELTA_W) {delta[DELTA_W-1]}}, delta});
-    if (sum[APPLIED_W] != sum[APPLIED_W-1]) begin
-      return {sum[APPLIED_W], {(APPLIED_W - 1) {!sum[APPLIED_W]}}};
+  function automatic logic [CODE_W-1:0] clamp_code(logic [CODE_W-1:0] code, logic [OFF_W-1:0] offset);
+    logic signed [SUM_W-1:0] sum;
+    sum = code_sum(code, offset);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > SUM_MAX) begin
+      return CODE_W'(CODE_MAX);
     end
-    return sum[APPLIED_W-1:0];
+    return sum[CODE_W-1:0];
+  endfunction
+
+  function automatic rank_codes_t track(rank_codes_t trained, rank_offs_t offs);
+    rank_codes_t result;
+    result = trained;
+    for (int l = 0; l < LANES; l++) begin
+      result.rd_dqs[l] = clamp_code(trained.rd_dqs[l], offs.rd_dqs[l]);
+      result.gate[l]   = clamp_code(trained.gate[l], offs.gate[l]);
+      for (int b = 0; b < LANE_BITS; b++) begin
+        result.wr_dq[l][b] = clamp_code(trained.wr_dq[l][b], offs.wr_dq[l]);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic rank_offs_t put_offset(rank_offs_t offs, kind_e kind, logic [LANE_W-1:0] lane,
+                                            logic [OFF_W-1:0] value);
+    rank_offs_t result;
+    result = offs;
+    case (kind)
+      K_READ: result.rd_dqs[lane] = value;
+      K_GATE: result.gate[lane] = value;
+      default: result.wr_dq[lane] = value;
+    endcase
+    return result;
   endfunction
 
   state_e                                        state_q;
@@ -132,7 +163,13 @@ module fly_trn_store
   logic                                          fill_pend_q;
   logic [SP_W-1:0]                               active_sp_q;
   rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]       act_q;
+  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]       act_d;
+  rank_offs_t [NUM_CH-1:0][NUM_RANKS-1:0]        offs_q;
+  rank_offs_t [NUM_CH-1:0][NUM_RANKS-1:0]        offs_d;
+  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]       tracked_d;
+  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]       tracked_q;
   rank_codes_t                                   def_codes;
+  logic [SP_WORDS-1:0]                           dirty_q;
 
   // pending ram access: a code read-modify-write or a window access
   logic                                          op_write_q;
@@ -146,8 +183,6 @@ module fly_trn_store
   logic                                          ld_done_q;
   logic                                          win_done_q;
   logic [STORE_DATA_W-1:0]                       win_rdata_q;
-  logic                                          eye_clamped_q;
-  logic                                          trk_clamped_q;
 
   // defaults of the fill
   always_comb begin
@@ -173,8 +208,6 @@ module fly_trn_store
   logic ld_go;
   logic fill_go;
   logic code_ok;
-  logic eye_go;
-  logic trk_go;
   logic code_go;
   logic win_go;
 
@@ -183,168 +216,51 @@ module fly_trn_store
   assign ld_go   = idle && ld.req && !ld_done_q;
   assign fill_go = idle && fill_pend_q && !ld_go;
   assign code_ok = idle && !(ld.req && !ld_done_q) && !fill_pend_q;
-  assign eye_go  = code_ok && eye_code.valid;
-  assign trk_go  = code_ok && trk_code.valid && !eye_code.valid;
-  assign code_go = eye_go || trk_go;
   assign win_go  = code_ok && !eye_code.valid && !trk_code.valid && win.req && !win_done_q;
 
-  assign eye_code.ready = code_ok;
-  assign trk_code.ready = code_ok && !eye_code.valid;
-
-  // the accepted code write
-  logic [SP_W-1:0]          cw_sp;
+  // code writes of the eye finder and the tracker
+  logic [STORE_ADDR_W-1:0]  cw_addr;
   logic [CH_W-1:0]          cw_ch;
   logic [RANK_W-1:0]        cw_rank;
-  field_e                   cw_field;
-  logic [BIT_IDX_W-1:0]     cw_index;
-  logic                     cw_delta;
-  logic [VALUE_W-1:0]       cw_value;
-
-  always_comb begin
-    if (eye_code.valid) begin
-      cw_sp    = eye_code.sp;
-      cw_ch    = eye_code.ch;
-      cw_rank  = eye_code.rank;
-      cw_field = eye_code.field;
-      cw_index = eye_code.index;
-      cw_delta = eye_code.delta;
-      cw_value = eye_code.value;
-    end else begin
-      cw_sp    = trk_code.sp;
-      cw_ch    = trk_code.ch;
-      cw_rank  = trk_code.rank;
-      cw_field = trk_code.field;
-      cw_index = trk_code.index;
-      cw_delta = trk_code.delta;
-      cw_value = trk_code.value;
-    end
-  end
-
-  // where the code sits: word, byte mask, and the dmi byte of a lane-wide change
-  logic                     dq_upper;
-  logic [LANE_W-1:0]        dq_lane;
-  logic [BIT_IDX_W-1:0]     dq_bit;
-  logic [LANE_W-1:0]        lane;
   logic [STORE_WORD_W-1:0]  cw_word;
-  logic [BYTE_W-1:0]        cw_byte;
-  logic                     cw_wide;
-  logic                     cw_lane_wide;
-  logic [BYTES-1:0]         cw_mask;
-  logic [BYTE_W-1:0]        dmi_byte;
   logic                     cw_active;
-
-  assign dq_upper  = (cw_index >= BIT_IDX_W'(LANE_BITS));
-  assign dq_lane   = cw_delta ? cw_index[LANE_W-1:0] : LANE_W'(dq_upper);
-  assign dq_bit    = dq_upper ? cw_index - BIT_IDX_W'(LANE_BITS) : cw_index;
-  assign lane      = cw_index[LANE_W-1:0];
-  assign cw_active = (cw_sp == active_sp_q);
-
-  always_comb begin
-    cw_word      = STORE_WORD_W'(W_CA);
-    cw_byte      = '0;
-    cw_wide      = 1'b0;
-    cw_lane_wide = 1'b0;
-    dmi_byte     = '0;
-    case (cw_field)
-      F_RD_DQ, F_WR_DQ: begin
-        dmi_byte = BYTE_W'((cw_field == F_WR_DQ) ? LANES : 0) + BYTE_W'(dq_lane);
-        if (cw_delta) begin
-          cw_word      = STORE_WORD_W'((cw_field == F_WR_DQ) ? W_WR_DQ0 : W_RD_DQ0) + STORE_WORD_W'(dq_lane);
-          cw_lane_wide = 1'b1;
-        end else if (dq_bit == BIT_IDX_W'(LANE_DQ)) begin
-          cw_word = STORE_WORD_W'(W_DMI_DQS);
-          cw_byte = dmi_byte;
-        end else begin
-          cw_word = STORE_WORD_W'((cw_field == F_WR_DQ) ? W_WR_DQ0 : W_RD_DQ0) + STORE_WORD_W'(dq_lane);
-          cw_byte = BYTE_W'(dq_bit);
-        end
-      end
-      F_WR_DQS: begin
-        cw_word = STORE_WORD_W'(W_DMI_DQS);
-        cw_byte = BYTE_W'(2 * LANES) + BYTE_W'(lane);
-      end
-      F_GATE: begin
-        cw_word = STORE_WORD_W'(W_DMI_DQS);
-        cw_byte = BYTE_W'(3 * LANES) + BYTE_W'(lane);
-      end
-      F_RD_DQS: begin
-        cw_word = STORE_WORD_W'(W_READ);
-        cw_byte = BYTE_W'(lane);
-      end
-      F_RD_VREF: begin
-        cw_word = STORE_WORD_W'(W_READ);
-        cw_byte = BYTE_W'(LANES) + BYTE_W'(lane);
-      end
-      F_VREF_DQ: begin
-        cw_word = STORE_WORD_W'(W_READ);
-        cw_byte = BYTE_W'(2 * LANES);
-      end
-      F_BASE: begin
-        cw_word = STORE_WORD_W'(W_DIE);
-        cw_byte = BYTE_W'(4) * BYTE_W'(lane);
-        cw_wide = 1'b1;
-      end
-      F_K: begin
-        cw_word = STORE_WORD_W'(W_DIE);
-        cw_byte = BYTE_W'(4) * BYTE_W'(lane) + BYTE_W'(2);
-        cw_wide = 1'b1;
-      end
-      F_CS: cw_byte = BYTE_W'(1);
-      F_VREF_CA: cw_byte = BYTE_W'(2);
-      default: ;
-    endcase
-  end
-
-  // base and k take no change, and a field outside the map writes nothing
-  always_comb begin
-    cw_mask = '0;
-    if (cw_lane_wide) begin
-      cw_mask = '1;
-    end else if (cw_wide) begin
-      cw_mask = cw_delta ? '0 : (BYTES'(3) << cw_byte);
-    end else if (cw_field inside {F_CA, F_CS, F_WR_DQS, F_GATE, F_RD_DQS, F_RD_VREF, F_RD_DQ,
-                                  F_WR_DQ, F_VREF_CA, F_VREF_DQ}) begin
-      cw_mask = BYTES'(1) << cw_byte;
-    end
-  end
-
-  // new bytes: the value, or the old codes moved by the change
-  rank_codes_t              cw_old_codes;
-  logic [STORE_DATA_W-1:0]  cw_old;
+  logic [BYTES-1:0]         cw_mask;
   logic [STORE_DATA_W-1:0]  cw_data;
-  logic [STORE_DATA_W-1:0]  dmi_word;
-  logic [CODE_W-1:0]        dmi_old;
-  logic [CODE_W-1:0]        dmi_new;
-  logic [BYTES-1:0]         dmi_mask;
-  logic                     cw_clamped;
+  logic [KIND_W-1:0]        cw_kind;
+  logic [LANE_W-1:0]        cw_lane;
+  logic                     cw_ref;
+  logic [STORE_WORD_W-1:0]  cw_ref_word;
+  logic [PS_W-1:0]          cw_ref_value;
+  logic                     cw_off_en;
+  logic [OFF_W-1:0]         cw_off_new;
 
-  assign cw_old_codes = act_q[cw_ch][cw_rank];
-  assign cw_old       = get_word(cw_old_codes, cw_word);
-  assign dmi_word     = get_word(cw_old_codes, STORE_WORD_W'(W_DMI_DQS));
-  assign dmi_old      = dmi_word[dmi_byte*8+:8];
-  assign dmi_mask     = cw_lane_wide ? (BYTES'(1) << dmi_byte) : '0;
+  fly_trn_store_code #(
+    .KIND_W(KIND_W)
+  ) u_code (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .accept   (code_ok),
+    .eye_code (eye_code),
+    .trk_code (trk_code),
+    .active_sp(active_sp_q),
+    .active   (act_q),
+    .offs     (offs_q),
+    .drift    (drift),
+    .take     (code_go),
+    .to_active(cw_active),
+    .addr     (cw_addr),
+    .mask     (cw_mask),
+    .data     (cw_data),
+    .kind     (cw_kind),
+    .lane     (cw_lane),
+    .ref_en   (cw_ref),
+    .ref_word (cw_ref_word),
+    .ref_value(cw_ref_value),
+    .offset_en(cw_off_en),
+    .offset   (cw_off_new)
+  );
 
-  always_comb begin
-    logic [CODE_W:0] moved;
-    moved      = '0;
-    cw_clamped = 1'b0;
-    dmi_new    = cw_value[CODE_W-1:0];
-    if (cw_wide) begin
-      cw_data = {(BYTES / 2) {cw_value}};
-    end else begin
-      cw_data = {BYTES{cw_value[CODE_W-1:0]}};
-    end
-    if (cw_delta) begin
-      for (int b = 0; b < BYTES; b++) begin
-        moved            = add_sat(cw_old[b*8+:8], cw_value[DELTA_W-1:0]);
-        cw_data[b*8+:8]  = moved[CODE_W-1:0];
-        cw_clamped       = cw_clamped || (moved[CODE_W] && cw_mask[b]);
-      end
-      moved      = add_sat(dmi_old, cw_value[DELTA_W-1:0]);
-      dmi_new    = moved[CODE_W-1:0];
-      cw_clamped = cw_clamped || (moved[CODE_W] && cw_lane_wide);
-    end
-  end
+  assign {cw_ch, cw_rank, cw_word} = cw_addr[SP_IDX_W-1:0];
 
   // window access
   logic [SP_W-1:0]          win_sp;
@@ -365,77 +281,153 @@ module fly_trn_store
 
   // one write port into the active registers
   logic                     aw_en;
+  logic                     aw_user;
+  logic                     aw_ref;
   logic [CH_W-1:0]          aw_ch;
   logic [RANK_W-1:0]        aw_rank;
   logic [STORE_WORD_W-1:0]  aw_word;
   logic [BYTES-1:0]         aw_mask;
   logic [STORE_DATA_W-1:0]  aw_data;
-  logic [BYTES-1:0]         aw_dmi_mask;
   logic [SP_IDX_W-1:0]      load_idx;
+  rank_codes_t              aw_next;
 
   assign load_idx = SP_IDX_W'(step_q - 1'b1);
 
-  // Oscillator changes reach the wr_dq codes as lane-wide changes, and their sum is kept in word 7. A
-  // code write of a lane's base or wr_dq (a new training) clears that lane's sum.
-  rank_codes_t              aw_next;
-  logic                     applied_add;
-  logic                     applied_clear;
-  logic [LANE_W-1:0]        applied_lane;
-
-  assign applied_add   = code_go && cw_active && cw_delta && (cw_field == F_WR_DQ);
-  assign applied_clear = code_go && cw_active && !cw_delta && (cw_field inside {F_WR_DQ, F_BASE});
-  assign applied_lane  = (cw_field == F_BASE) ? lane : dq_lane;
-
   always_comb begin
-    aw_next = put_word(put_word(act_q[aw_ch][aw_rank], aw_word, aw_data, aw_mask),
-                       STORE_WORD_W'(W_DMI_DQS), {BYTES{dmi_new}}, aw_dmi_mask);
-    if (applied_add) begin
-      aw_next.osc_applied[applied_lane] = add_applied(act_q[aw_ch][aw_rank].osc_applied[applied_lane],
-                                                      cw_value[DELTA_W-1:0]);
-    end else if (applied_clear) begin
-      aw_next.osc_applied[applied_lane] = '0;
-    end
-  end
-
-  always_comb begin
-    aw_en       = 1'b0;
-    aw_ch       = cw_ch;
-    aw_rank     = cw_rank;
-    aw_word     = cw_word;
-    aw_mask     = cw_mask;
-    aw_data     = cw_data;
-    aw_dmi_mask = dmi_mask;
+    aw_en   = 1'b0;
+    aw_user = 1'b0;
+    aw_ref  = 1'b0;
+    aw_ch   = cw_ch;
+    aw_rank = cw_rank;
+    aw_word = cw_word;
+    aw_mask = cw_mask;
+    aw_data = cw_data;
     if (code_go && cw_active) begin
-      aw_en = 1'b1;
+      aw_en   = (cw_mask != '0) || cw_ref;
+      aw_user = aw_en;
+      aw_ref  = cw_ref;
     end else if (win_go && win_active && win.write) begin
-      aw_en       = 1'b1;
-      aw_ch       = win_ch;
-      aw_rank     = win_rank;
-      aw_word     = win_word;
-      aw_mask     = '1;
-      aw_data     = win.wdata;
-      aw_dmi_mask = '0;
+      aw_en   = 1'b1;
+      aw_user = 1'b1;
+      aw_ch   = win_ch;
+      aw_rank = win_rank;
+      aw_word = win_word;
+      aw_mask = '1;
+      aw_data = win.wdata;
     end else if (rst_n && (state_q == S_LOAD) && (step_q != '0)) begin
-      aw_en                       = 1'b1;
-      {aw_ch, aw_rank, aw_word}   = load_idx;
-      aw_mask                     = '1;
-      aw_data                     = ram_rdata;
-      aw_dmi_mask                 = '0;
+      aw_en                     = 1'b1;
+      {aw_ch, aw_rank, aw_word} = load_idx;
+      aw_mask                   = '1;
+      aw_data                   = ram_rdata;
     end
   end
+
+  // word write, then the reference a trained code takes
+  always_comb begin
+    aw_next = put_word(act_q[aw_ch][aw_rank], aw_word, aw_data, aw_mask);
+    if (aw_ref) begin
+      case (kind_e'(cw_kind))
+        K_READ: aw_next.e0_rd[cw_lane] = cw_ref_value;
+        K_GATE: aw_next.e0_gate[cw_lane] = cw_ref_value;
+        default: aw_next.d0[cw_lane] = cw_ref_value;
+      endcase
+    end
+  end
+
+  // offsets of a load, one a cycle through the scale pipeline
+  logic                     off_issue_q;
+  logic [DIE_W-1:0]         off_die_q;
+  kind_e                    off_kind_q;
+  logic [CH_W-1:0]          off_ch;
+  logic [RANK_W-1:0]        off_rank;
+  logic [LANE_W-1:0]        off_lane;
+  logic                     off_signed;
+  logic                     off_zero;
+  logic [PS_W-1:0]          off_value;
+  logic [PS_W-1:0]          off_ref;
+  logic [SCALE_W-1:0]       off_scale;
+  logic                     res_valid;
+  logic [TAG_W-1:0]         res_tag;
+  logic [OFF_W-1:0]         res_offset;
+  logic [CH_W-1:0]          res_ch;
+  logic [RANK_W-1:0]        res_rank;
+  logic [LANE_W-1:0]        res_lane;
+  logic [KIND_W-1:0]        res_kind;
+  logic                     res_last;
+
+  assign {off_ch, off_rank, off_lane} = off_die_q;
+  assign {res_ch, res_rank, res_lane, res_kind} = res_tag;
+  assign res_last  = res_valid && (res_tag == {DIE_W'(LAST_DIE), K_GATE});
+  assign off_scale = (ld_sp_q < SP_W'(NUM_SP)) ? cfg.cfg.sp[ld_sp_q].code_scale : '0;
+
+  always_comb begin
+    off_signed = 1'b1;
+    off_zero   = 1'b0;
+    case (off_kind_q)
+      K_READ: begin
+        off_value = drift.e_rd[off_ch][off_rank][off_lane];
+        off_ref   = act_q[off_ch][off_rank].e0_rd[off_lane];
+      end
+      K_GATE: begin
+        off_value = drift.e_gate[off_ch][off_rank][off_lane];
+        off_ref   = act_q[off_ch][off_rank].e0_gate[off_lane];
+      end
+      default: begin
+        off_signed = 1'b0;
+        off_value  = drift.d[off_ch][off_rank][off_lane];
+        off_ref    = act_q[off_ch][off_rank].d0[off_lane];
+        off_zero   = (off_ref == '0);
+      end
+    endcase
+  end
+
+  fly_trn_offset #(
+    .TAG_W(TAG_W)
+  ) u_offset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (off_issue_q),
+    .in_tag    ({off_die_q, off_kind_q}),
+    .in_signed (off_signed),
+    .in_zero   (off_zero),
+    .in_value  (off_value),
+    .in_ref    (off_ref),
+    .in_scale  (off_scale),
+    .out_valid (res_valid),
+    .out_tag   (res_tag),
+    .out_offset(res_offset)
+  );
+
+  // write-back of the dirty words, lowest index first
+  // A load cut off by a reset leaves a mix of two set points in the active registers, so nothing is
+  // written back until a load completes. The ram already holds both set points' words.
+  logic [SP_WORDS-1:0]      wb_mask;
+  logic [SP_IDX_W-1:0]      wb_idx;
+  logic                     wb_last;
+  logic [CH_W-1:0]          wb_ch;
+  logic [RANK_W-1:0]        wb_rank;
+  logic [STORE_WORD_W-1:0]  wb_word;
+
+  assign wb_mask = partial_q ? '0 : dirty_q;
+  assign wb_last = (wb_mask & (wb_mask - 1'b1)) == '0;
+
+  always_comb begin
+    wb_idx = '0;
+    for (int i = SP_WORDS - 1; i >= 0; i--) begin
+      if (wb_mask[i]) begin
+        wb_idx = SP_IDX_W'(i);
+      end
+    end
+  end
+
+  assign {wb_ch, wb_rank, wb_word} = wb_idx;
 
   // ram port, one user a cycle
   logic                     ram_op;
   logic                     ram_load;
   logic                     ram_writeback;
   logic                     ram_fill;
-  logic [SP_IDX_W-1:0]      wb_idx;
-  logic [CH_W-1:0]          wb_ch;
-  logic [RANK_W-1:0]        wb_rank;
-  logic [STORE_WORD_W-1:0]  wb_word;
 
-  assign wb_idx                     = step_q[SP_IDX_W-1:0];
-  assign {wb_ch, wb_rank, wb_word}  = wb_idx;
   assign ram_op        = (state_q == S_ACCESS) || ((state_q == S_MERGE) && op_rmw_q);
   assign ram_load      = (state_q == S_LOAD) && (step_q < STEP_W'(SP_WORDS));
   assign ram_writeback = (state_q == S_WRITEBACK);
@@ -452,7 +444,7 @@ module fly_trn_store
         ram_we    = op_rmw_q;
         ram_wdata = merge_bytes(ram_rdata, op_data_q, op_mask_q);
       end
-      S_LOAD: ram_addr = {ld_sp_q, wb_idx};
+      S_LOAD: ram_addr = {ld_sp_q, step_q[SP_IDX_W-1:0]};
       S_WRITEBACK: begin
         ram_we    = 1'b1;
         ram_addr  = {ld_sp_q, wb_idx};
@@ -486,6 +478,9 @@ module fly_trn_store
       op_rmw_q    <= 1'b0;
       ld_done_q   <= 1'b0;
       win_done_q  <= 1'b0;
+      off_issue_q <= 1'b0;
+      off_die_q   <= '0;
+      off_kind_q  <= K_WRITE;
     end else begin
       ld_done_q  <= 1'b0;
       win_done_q <= 1'b0;
@@ -496,12 +491,18 @@ module fly_trn_store
       case (state_q)
         S_IDLE: begin
           step_q <= '0;
-          if (ld_go) begin
-            state_q <= ld.writeback ? S_WRITEBACK : S_LOAD;
+          if (ld_go && ld.writeback) begin
+            if (wb_mask == '0) begin
+              ld_done_q <= 1'b1;
+            end else begin
+              state_q <= S_WRITEBACK;
+            end
+          end else if (ld_go) begin
+            state_q <= S_LOAD;
           end else if (fill_go) begin
             state_q     <= S_FILL;
             fill_pend_q <= cfg.fill;
-          end else if (code_go && !cw_active) begin
+          end else if (code_go && !cw_active && (cw_mask != '0)) begin
             state_q    <= S_ACCESS;
             op_write_q <= 1'b0;
             op_rmw_q   <= 1'b1;
@@ -528,13 +529,29 @@ module fly_trn_store
         S_LOAD: begin
           step_q <= step_q + 1'b1;
           if (step_q == STEP_W'(SP_WORDS)) begin
+            state_q     <= S_OFFSETS;
+            off_issue_q <= 1'b1;
+            off_die_q   <= '0;
+            off_kind_q  <= K_WRITE;
+          end
+        end
+        S_OFFSETS: begin
+          if (off_issue_q) begin
+            if (off_kind_q == K_GATE) begin
+              off_kind_q  <= K_WRITE;
+              off_die_q   <= off_die_q + 1'b1;
+              off_issue_q <= (off_die_q != DIE_W'(LAST_DIE));
+            end else begin
+              off_kind_q <= kind_e'(off_kind_q + 1'b1);
+            end
+          end
+          if (res_last) begin
             state_q   <= S_IDLE;
             ld_done_q <= 1'b1;
           end
         end
         S_WRITEBACK: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == STEP_W'(SP_WORDS - 1)) begin
+          if (wb_last) begin
             state_q   <= S_IDLE;
             ld_done_q <= 1'b1;
           end
@@ -550,10 +567,30 @@ module fly_trn_store
     end
   end
 
+  // A word is dirty from a write by training, tracking or the window until it is written back or a
+  // load or fill replaces it. The reset marks every word dirty, so the next write-back writes all.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dirty_q <= '1;
+    end else if (fill_go || (ld_go && !ld.writeback)) begin
+      dirty_q <= '0;
+    end else begin
+      if (state_q == S_WRITEBACK) begin
+        dirty_q[wb_idx] <= 1'b0;
+      end
+      if (aw_user && (aw_mask != '0)) begin
+        dirty_q[{aw_ch, aw_rank, aw_word}] <= 1'b1;
+      end
+      if (aw_ref) begin
+        dirty_q[{aw_ch, aw_rank, cw_ref_word}] <= 1'b1;
+      end
+    end
+  end
+
   // operands of a ram access; data state, not reset
   always_ff @(posedge clk) begin
     if (idle && code_go) begin
-      op_addr_q <= {cw_sp, cw_ch, cw_rank, cw_word};
+      op_addr_q <= cw_addr;
       op_data_q <= cw_data;
       op_mask_q <= cw_mask;
     end else if (idle && win_go) begin
@@ -575,59 +612,97 @@ module fly_trn_store
     end
   end
 
-  // Active registers, active set point and the mark of a load in progress are data state and keep
-  // their values through a reset, so a load cut off by it can be seen and done again.
-  always_ff @(posedge clk) begin
+  // next state of the trained codes and the offsets
+  always_comb begin
+    act_d  = act_q;
+    offs_d = offs_q;
     if (fill_go) begin
       for (int c = 0; c < NUM_CH; c++) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
-          act_q[c][r] <= def_codes;
+          act_d[c][r] = def_codes;
         end
       end
+      offs_d = '0;
+    end else begin
+      if (aw_en) begin
+        act_d[aw_ch][aw_rank] = aw_next;
+      end
+      if (res_valid) begin
+        offs_d[res_ch][res_rank] = put_offset(offs_q[res_ch][res_rank], kind_e'(res_kind), res_lane,
+                                              res_offset);
+      end else if (code_go && cw_off_en) begin
+        offs_d[cw_ch][cw_rank] = put_offset(offs_q[cw_ch][cw_rank], kind_e'(cw_kind), cw_lane,
+                                            cw_off_new);
+      end
+    end
+  end
+
+  // tracked codes, with the hold of a channel's bursts
+  // The sum is taken from the registers to keep the code write path out of the clamp adders, so a
+  // code or offset reaches the outputs two cycles after the store takes it. The read codes of a
+  // channel do not move under a read burst of that channel, nor the write dq codes under a write.
+  logic [NUM_CH-1:0] hold_read;
+  logic [NUM_CH-1:0] hold_write;
+
+  assign hold_read  = mon.rd_inflight | mon.rd_cmd;
+  assign hold_write = mon.wr_inflight | mon.wr_cmd;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        tracked_d[c][r] = track(act_q[c][r], offs_q[c][r]);
+        if (hold_read[c]) begin
+          tracked_d[c][r].rd_dqs  = tracked_q[c][r].rd_dqs;
+          tracked_d[c][r].gate    = tracked_q[c][r].gate;
+          tracked_d[c][r].rd_dq   = tracked_q[c][r].rd_dq;
+          tracked_d[c][r].rd_vref = tracked_q[c][r].rd_vref;
+        end
+        if (hold_write[c]) begin
+          tracked_d[c][r].wr_dq = tracked_q[c][r].wr_dq;
+        end
+      end
+    end
+  end
+
+  // Active registers, offsets, active set point and the mark of a load in progress are data state
+  // and keep their values through a reset, so a load cut off by it can be seen and done again.
+  always_ff @(posedge clk) begin
+    act_q     <= act_d;
+    offs_q    <= offs_d;
+    tracked_q <= tracked_d;
+    if (fill_go) begin
       active_sp_q <= '0;
       partial_q   <= 1'b0;
     end else begin
       if (ld_go && !ld.writeback) begin
         partial_q <= 1'b1;
       end
-      if (aw_en) begin
-        act_q[aw_ch][aw_rank] <= aw_next;
-      end
       if (rst_n && (state_q == S_LOAD) && (step_q == STEP_W'(SP_WORDS))) begin
         active_sp_q <= ld_sp_q;
-        partial_q   <= 1'b0;
+      end
+      if (rst_n && (state_q == S_OFFSETS) && res_last) begin
+        partial_q <= 1'b0;
       end
     end
   end
 
-  // saturation reports, the cycle after the write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eye_clamped_q <= 1'b0;
-      trk_clamped_q <= 1'b0;
-    end else begin
-      eye_clamped_q <= eye_go && cw_delta && cw_clamped;
-      trk_clamped_q <= trk_go && cw_delta && cw_clamped;
-    end
-  end
-
-  assign eye_code.clamped = eye_clamped_q;
-  assign trk_code.clamped = trk_clamped_q;
   assign win.done         = win_done_q;
   assign win.rdata        = win_rdata_q;
   assign ld.done          = ld_done_q;
   assign ld.partial       = partial_q;
 
   assign codes.active     = act_q;
+  assign codes.offs       = offs_q;
+  assign codes.tracked    = tracked_q;
   assign codes.active_sp  = active_sp_q;
   assign stat.active_sp   = active_sp_q;
   assign stat.fill_busy   = fill_pend_q || (state_q == S_FILL);
 
-  // phy codes with the trial code of a sweep in place
+  // phy codes: the tracked codes with the trial code of a sweep in place
   for (genvar c = 0; c < NUM_CH; c++) begin : g_drive_ch
     for (genvar r = 0; r < NUM_RANKS; r++) begin : g_drive_rank
       always_comb begin
-        codes.drive[c][r] = act_q[c][r];
+        codes.drive[c][r] = tracked_q[c][r];
         if (trial.valid && (trial.rank == RANK_W'(r))) begin
           case (trial.field)
             F_CA: codes.drive[c][r].ca = trial.code;
