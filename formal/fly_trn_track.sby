@@ -17,21 +17,43 @@ reach: smtbmc yices
 
 [script]
 gap: read_slang --top fv_trn_track -f files.f
-store: read_slang --top fv_trn_track -G REAL_STORE=1 -f files.f fly_trn_ram.sv fly_trn_store.sv
-reach: read_slang --top fv_trn_track -G REAL_STORE=1 -f files.f fly_trn_ram.sv fly_trn_store.sv
+store: read_slang --top fv_trn_track -G REAL_STORE=1 -f files.f -f store.f
+reach: read_slang --top fv_trn_track -G REAL_STORE=1 -f files.f -f store.f
 prep -top fv_trn_track
+store: flatten
+store: cutpoint c:$driver$u_track.u_osc.u_div.* c:$driver$u_track.u_osc.u_offset.* c:$driver$u_track.product_q*
+store: cutpoint c:$driver$u_track.u_osc.delay_q* c:$driver$u_track.u_osc.cand_q* c:$driver$u_track.u_osc.measured_q1*
+store: cutpoint c:$driver$u_track.u_osc.count_q* c:$driver$u_track.u_osc.stat_q* c:$driver$u_track.u_vote.offset_q*
+store: cutpoint c:$driver$u_track.e_rd_q* c:$driver$u_track.e_gate_q* c:$driver$u_track.sum_before_q*
+store: cutpoint c:$driver$g_store.u_store.act_q* c:$driver$g_store.u_store.offs_q* c:$driver$g_store.u_store.u_offset.*
+store: cutpoint c:$driver$g_store.u_store.u_ram.* c:$driver$g_store.u_store.op_data_q* c:$driver$g_store.u_store.win_rdata_q*
 
 [files]
 --pycode-begin--
 import os
+def store_files():
+    names = [line.strip().split("/")[-1] for line in open("../rtl/fly_trn_top.f")]
+    return [n for n in names if n == "fly_trn_ram.sv" or n.startswith("fly_trn_store")]
 pkg = os.environ.get("FV_PKG", "../rtl/fly_pkg.sv")
 output("fly_pkg.sv %s" % pkg)
 for path in ["fly_trn_cfg_if.sv", "fly_trn_trk_if.sv", "fly_trn_res_if.sv", "fly_trn_mon_if.sv",
              "fly_trn_code_if.sv", "fly_trn_codes_if.sv", "fly_trn_stat_if.sv", "fly_trn_win_if.sv",
-             "fly_trn_trial_if.sv", "fly_trn_ld_if.sv", "fly_trn_track_rank.sv", "fly_trn_track_osc.sv",
-             "fly_trn_track_vote.sv", "fly_trn_track.sv", "fly_trn_ram.sv", "fly_trn_store.sv"]:
+             "fly_trn_trial_if.sv", "fly_trn_ld_if.sv", "fly_trn_drift_if.sv", "fly_trn_offset.sv",
+             "fly_trn_div.sv", "fly_trn_track_rank.sv", "fly_trn_track_osc.sv",
+             "fly_trn_track_vote.sv", "fly_trn_track.sv"]:
+    output("../rtl/" + path)
+for path in store_files():
     output("../rtl/" + path)
 output("fv_trn_track.sv")
+--pycode-end--
+
+[file store.f]
+--pycode-begin--
+def store_files():
+    names = [line.strip().split("/")[-1] for line in open("../rtl/fly_trn_top.f")]
+    return [n for n in names if n == "fly_trn_ram.sv" or n.startswith("fly_trn_store")]
+for path in store_files():
+    output(path)
 --pycode-end--
 
 [file fly_trn_pkg.sv]
@@ -58,6 +80,9 @@ fly_trn_stat_if.sv
 fly_trn_win_if.sv
 fly_trn_trial_if.sv
 fly_trn_ld_if.sv
+fly_trn_drift_if.sv
+fly_trn_offset.sv
+fly_trn_div.sv
 fly_trn_track_rank.sv
 fly_trn_track_osc.sv
 fly_trn_track_vote.sv

@@ -28,6 +28,7 @@ module fv_trn_track
   input logic                             osc_abort,
   input logic                             rd_go,
   input logic                             switched,
+  input logic                             fc_busy,
 
   // mode-register reads
   input logic [NUM_CH-1:0]             mrr_valid,
@@ -41,15 +42,23 @@ module fv_trn_track
   input logic [NUM_CH-1:0][NUM_RANKS-1:0] mc_cs,
   input logic [NUM_CH-1:0]                rd_cmd,
   input logic [NUM_CH-1:0]                rd_inflight,
+  input logic [NUM_CH-1:0]                wr_cmd,
+  input logic [NUM_CH-1:0]                wr_inflight,
   input logic                             owner,
 
+  // offset moves that the store reports
+  input logic              move_valid,
+  input logic [  CH_W-1:0] move_ch,
+  input logic [RANK_W-1:0] move_rank,
+  input logic [LANE_W-1:0] move_lane,
+  input logic              move_gate,
+  input logic [MOVE_W-1:0] move,
+
   // store model side
-  input logic                                                   model_ready,
-  input logic                                                   model_clamped,
-  input logic [  SP_W-1:0]                                      model_sp,
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CNT_W-1:0] model_base,
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][  K_W-1:0] model_k,
-  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][APPLIED_W-1:0] model_applied
+  input logic                                                  model_ready,
+  input logic                                                  model_clamped,
+  input logic [SP_W-1:0]                                       model_sp,
+  input logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][PS_W-1:0] model_d0
 );
 
   logic past_valid = 1'b0;
@@ -68,6 +77,7 @@ module fv_trn_track
   fly_trn_code_if u_code_if ();
   fly_trn_codes_if u_codes_if ();
   fly_trn_stat_if u_stat_if ();
+  fly_trn_drift_if u_drift_if ();
 
   assign u_cfg_if.cfg       = cfg_in;
   assign u_cfg_if.start     = 1'b0;
@@ -83,6 +93,7 @@ module fv_trn_track
   assign u_trk_if.osc_abort = osc_abort;
   assign u_trk_if.rd_go     = rd_go;
   assign u_trk_if.switched  = switched;
+  assign u_trk_if.fc_busy   = fc_busy;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_res
     assign u_res_if[c].res_valid   = 1'b0;
@@ -100,6 +111,8 @@ module fv_trn_track
   assign u_mon_if.mc_cs        = mc_cs;
   assign u_mon_if.rd_cmd       = rd_cmd;
   assign u_mon_if.rd_inflight  = rd_inflight;
+  assign u_mon_if.wr_cmd       = wr_cmd;
+  assign u_mon_if.wr_inflight  = wr_inflight;
   assign u_mon_if.owner        = owner;
 
   fly_trn_track u_track (
@@ -117,12 +130,14 @@ module fv_trn_track
     .mon           (u_mon_if.sink),
     .code          (u_code_if.writer),
     .codes         (u_codes_if.sink),
+    .drift         (u_drift_if.track),
     .stat          (u_stat_if.track)
   );
 
-  // read codes of every rank as the phy sees them
-  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs;
-  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate;
+  // read codes and write dq codes of every rank as the phy sees them
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0]                rd_dqs;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0]                gate;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][LANE_BITS-1:0][CODE_W-1:0] wr_dq;
 
   if (REAL_STORE) begin : g_store
     fly_trn_code_if u_eye_code_if ();
@@ -165,85 +180,145 @@ module fv_trn_track
       .win     (u_win_if.store),
       .trial   (u_trial_if.store),
       .ld      (u_ld_if.store),
+      .drift   (u_drift_if.store),
+      .mon     (u_mon_if.sink),
       .codes   (u_codes_if.store),
       .stat    (u_store_stat_if.store)
     );
 
     for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
       for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-        assign rd_dqs[c][r] = u_codes_if.active[c][r].rd_dqs;
-        assign gate[c][r]   = u_codes_if.active[c][r].gate;
+        assign rd_dqs[c][r] = u_codes_if.tracked[c][r].rd_dqs;
+        assign gate[c][r]   = u_codes_if.tracked[c][r].gate;
+        assign wr_dq[c][r]  = u_codes_if.tracked[c][r].wr_dq;
       end
     end
   end else begin : g_model
-    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs_q;
-    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate_q;
-    logic                                                    step_up;
+    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][OFF_W-1:0] rd_off_q;
+    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][OFF_W-1:0] gate_off_q;
+    logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][OFF_W-1:0] wr_off_q;
+    rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0]                tracked_q;
+    logic                                                   step_up;
+    logic [LANE_W-1:0]                                      lane;
 
-    // assumption on the store: an accepted delta write lands at the edge that takes it, and the model's
-    // step always moves the code, where the store's saturates at the ends
+    // assumption on the store: an accepted write lands at the edge that takes it, and the model's step
+    // always moves the offset, where the store refuses one at a clamp. The codes are registered from the
+    // offsets and hold under a burst or command of their channel, as in the store.
     assign step_up              = !u_code_if.value[VALUE_W-1];
+    assign lane                 = u_code_if.index[LANE_W-1:0];
     assign u_code_if.ready      = model_ready;
     assign u_code_if.clamped    = model_clamped;
     assign u_codes_if.active_sp = model_sp;
-    assign u_codes_if.drive     = u_codes_if.active;
+    assign u_codes_if.drive     = u_codes_if.tracked;
+    assign u_drift_if.move_valid = move_valid;
+    assign u_drift_if.move_ch    = move_ch;
+    assign u_drift_if.move_rank  = move_rank;
+    assign u_drift_if.move_lane  = move_lane;
+    assign u_drift_if.move_gate  = move_gate;
+    assign u_drift_if.move       = move;
+
+    assign u_codes_if.tracked = tracked_q;
 
     always_comb begin
-      u_codes_if.active = '0;
+      u_codes_if.active  = '0;
+      u_codes_if.offs    = '0;
       for (int c = 0; c < NUM_CH; c++) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
-          u_codes_if.active[c][r].base   = model_base[c][r];
-          u_codes_if.active[c][r].k      = model_k[c][r];
-          u_codes_if.active[c][r].osc_applied = model_applied[c][r];
-          u_codes_if.active[c][r].rd_dqs = rd_dqs_q[c][r];
-          u_codes_if.active[c][r].gate   = gate_q[c][r];
+          u_codes_if.active[c][r].d0  = model_d0[c][r];
+          u_codes_if.offs[c][r].rd_dqs = rd_off_q[c][r];
+          u_codes_if.offs[c][r].gate   = gate_off_q[c][r];
+          u_codes_if.offs[c][r].wr_dq  = wr_off_q[c][r];
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (u_code_if.valid && u_code_if.ready && u_code_if.delta) begin
-        if (u_code_if.field == F_RD_DQS) begin
-          rd_dqs_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] <=
-              rd_dqs_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] + (step_up ? 1'b1 : '1);
-        end
-        if (u_code_if.field == F_GATE) begin
-          gate_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] <=
-              gate_q[u_code_if.ch][u_code_if.rank][u_code_if.index[LANE_W-1:0]] + (step_up ? 1'b1 : '1);
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          for (int l = 0; l < LANES; l++) begin
+            if (!rd_inflight[c] && !rd_cmd[c]) begin
+              tracked_q[c][r].rd_dqs[l] <= rd_off_q[c][r][l][CODE_W-1:0];
+              tracked_q[c][r].gate[l]   <= gate_off_q[c][r][l][CODE_W-1:0];
+            end
+            if (!wr_inflight[c] && !wr_cmd[c]) begin
+              for (int b = 0; b < LANE_BITS; b++) begin
+                tracked_q[c][r].wr_dq[l][b] <= wr_off_q[c][r][l][CODE_W-1:0];
+              end
+            end
+          end
         end
       end
     end
 
-    assign rd_dqs = rd_dqs_q;
-    assign gate   = gate_q;
+    always_ff @(posedge clk) begin
+      if (u_code_if.valid && u_code_if.ready) begin
+        if (u_code_if.field == F_RD_OFF) begin
+          rd_off_q[u_code_if.ch][u_code_if.rank][lane] <=
+              rd_off_q[u_code_if.ch][u_code_if.rank][lane] + (step_up ? 1'b1 : '1);
+        end
+        if (u_code_if.field == F_GATE_OFF) begin
+          gate_off_q[u_code_if.ch][u_code_if.rank][lane] <=
+              gate_off_q[u_code_if.ch][u_code_if.rank][lane] + (step_up ? 1'b1 : '1);
+        end
+        if (u_code_if.field == F_WR_OFF) begin
+          wr_off_q[u_code_if.ch][u_code_if.rank][lane] <= u_code_if.value[OFF_W-1:0];
+        end
+        if (u_code_if.field == F_D0) begin
+          wr_off_q[u_code_if.ch][u_code_if.rank][lane] <= '0;
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+      for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+        assign rd_dqs[c][r] = u_codes_if.tracked[c][r].rd_dqs;
+        assign gate[c][r]   = u_codes_if.tracked[c][r].gate;
+        assign wr_dq[c][r]  = u_codes_if.tracked[c][r].wr_dq;
+      end
+    end
   end
 
   // last cycle's read codes and reads
   logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] rd_dqs_q1;
   logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][CODE_W-1:0] gate_q1;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][LANE_BITS-1:0][CODE_W-1:0] wr_dq_q1;
   logic [NUM_CH-1:0]                                       busy_q1;
+  logic [NUM_CH-1:0]                                       wr_busy_q1;
   logic                                                    checked_q1;
 
   always_ff @(posedge clk) begin
     rd_dqs_q1  <= rd_dqs;
     gate_q1    <= gate;
+    wr_dq_q1   <= wr_dq;
     busy_q1    <= rd_inflight | rd_cmd;
+    wr_busy_q1 <= wr_inflight | wr_cmd;
     checked_q1 <= rst_n;
   end
 
-  // a read step is presented only in a cycle with no read burst on its channel
+  // a read step is presented only in a cycle with no read burst in flight on its channel
   always_comb begin
-    if (rst_n && u_code_if.valid && (u_code_if.field == F_RD_DQS || u_code_if.field == F_GATE)) begin
-      assert (!rd_inflight[u_code_if.ch] && !rd_cmd[u_code_if.ch]);
+    if (rst_n && u_code_if.valid && (u_code_if.field == F_RD_OFF || u_code_if.field == F_GATE_OFF)) begin
+      assert (!rd_inflight[u_code_if.ch]);
     end
   end
 
-  // no read code changes across a cycle with a read burst on its channel
+  // and a write offset or a base reference only in a cycle with no write burst in flight on its channel
+  always_comb begin
+    if (rst_n && u_code_if.valid && (u_code_if.field == F_WR_OFF || u_code_if.field == F_D0)) begin
+      assert (!wr_inflight[u_code_if.ch]);
+    end
+  end
+
+  // no read code changes across a cycle with a read burst on its channel, no write dq code across one
+  // with a write burst
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       if (checked_q1 && rst_n && busy_q1[c]) begin
         assert (rd_dqs[c] == rd_dqs_q1[c]);
         assert (gate[c] == gate_q1[c]);
+      end
+      if (checked_q1 && rst_n && wr_busy_q1[c]) begin
+        assert (wr_dq[c] == wr_dq_q1[c]);
       end
     end
   end
@@ -277,6 +352,7 @@ module fv_trn_track
     if (checked_q1 && rst_n) begin
       cover (rd_dqs != rd_dqs_q1);
       cover (gate != gate_q1);
+      cover (wr_dq != wr_dq_q1);
       cover (u_trk_if.rd_done);
     end
   end

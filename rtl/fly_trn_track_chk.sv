@@ -3,12 +3,16 @@ module fly_trn_track_chk
   import fly_trn_pkg::*;
 #(
     parameter int STEPS   = NUM_CH * NUM_RANKS * LANES * 2,
-    parameter int STEP_W  = $clog2(STEPS),
-    parameter int TIMER_W = INTERVAL_W + INTERVAL_UNIT_LOG2
+    parameter int ITEMS   = STEPS + NUM_CH * NUM_RANKS * LANES,
+    parameter int ITEM_W  = $clog2(ITEMS),
+    parameter int TIMER_W = INTERVAL_W + INTERVAL_UNIT_LOG2,
+    parameter int DRIFT_W = NUM_CH * NUM_RANKS * LANES * PS_W
 ) (
   input logic clk,
   input logic rst_n,
   input logic mc_rst_n,
+  input logic fc_busy,
+  input logic fill,
 
   // tracker handshakes
   input logic                             osc_en,
@@ -37,17 +41,25 @@ module fly_trn_track_chk
   input logic   [  VALUE_W-1:0] code_value,
   input logic   [     SP_W-1:0] active_sp,
   input logic   [   NUM_CH-1:0] rd_inflight,
-  input logic   [   NUM_CH-1:0] rd_cmd,
+  input logic   [   NUM_CH-1:0] wr_inflight,
 
-  // read steps and counters
+  // read steps, write offsets and counters
+  input logic                                  rd_en,
+  input logic                                  gate_en,
   input logic                                  step_clear,
-  input logic [ STEP_W-1:0]                    step_sel,
-  input logic [  STEPS-1:0][              1:0] pend_next,
-  input logic [  STEPS-1:0]                    step_en,
-  input logic [  STEPS-1:0]                    step_due,
+  input logic [ ITEM_W-1:0]                    step_sel,
+  input logic [  ITEMS-1:0]                    pending,
+  input logic [  ITEMS-1:0]                    pending_next,
+  input logic [  ITEMS-1:0]                    step_due,
   input logic [  STEPS-1:0][       VOTE_W-1:0] vote,
-  input logic [  STEPS-1:0][GAP_TIMEOUT_W-1:0] age,
-  input logic [TIMER_W-1:0]                    timer
+  input logic [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age,
+  input logic [TIMER_W-1:0]                    timer,
+  input logic [          2:0]                  calc_count,
+
+  // drift state
+  input logic [DRIFT_W-1:0] delay,
+  input logic [DRIFT_W-1:0] e_rd,
+  input logic [DRIFT_W-1:0] e_gate
 );
 
   localparam logic [VOTE_W-1:0] VOTE_MAX = {1'b0, {(VOTE_W - 1) {1'b1}}};
@@ -55,9 +67,11 @@ module fly_trn_track_chk
   localparam logic [GAP_TIMEOUT_W-1:0] AGE_MAX = '1;
   localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
   localparam int WRITE_W = CH_W + RANK_W + $bits(field_e) + BIT_IDX_W + 1 + VALUE_W;
+  localparam int SETTLE = 4;
 
   logic               round_write;
   logic               step_write;
+  logic               offset_write;
   logic               step_kept;
   logic [WRITE_W-1:0] write;
   logic [WRITE_W-1:0] write_q;
@@ -70,11 +84,22 @@ module fly_trn_track_chk
   logic               due_q;
   logic [  STEPS-1:0][VOTE_W-1:0] vote_q;
   logic [  STEPS-1:0]             hold_q;
+  logic [  STEPS-1:0]             loop_en;
+  logic [ SETTLE-1:0]             busy_q;
+  logic [DRIFT_W-1:0]             delay_q;
+  logic [DRIFT_W-1:0]             e_rd_q;
+  logic [DRIFT_W-1:0]             e_gate_q;
+  logic                           fill_q;
 
-  assign round_write = code_valid && (code_field == F_BASE || code_field == F_WR_DQ);
-  assign step_write  = code_valid && (code_field == F_RD_DQS || code_field == F_GATE);
-  assign step_kept   = pend_next[step_sel] != '0 && step_en[step_sel] && !step_clear;
-  assign write       = {code_ch, code_rank, code_field, code_index, code_delta, code_value};
+  for (genvar e = 0; e < STEPS; e++) begin : g_loop
+    assign loop_en[e] = e % 2 == 0 ? rd_en : gate_en;
+  end
+
+  assign round_write  = code_valid && code_field == F_D0;
+  assign step_write   = code_valid && (code_field == F_RD_OFF || code_field == F_GATE_OFF);
+  assign offset_write = code_valid && code_field == F_WR_OFF;
+  assign step_kept    = pending_next[step_sel] && !step_clear;
+  assign write        = {code_ch, code_rank, code_field, code_index, code_delta, code_value};
 
   // last cycle's values
   always_ff @(posedge clk) begin
@@ -86,7 +111,12 @@ module fly_trn_track_chk
     owner_q        <= owner;
     due_q          <= |step_due;
     vote_q         <= vote;
-    hold_q         <= {STEPS{rst_n && owner && !step_clear}} & step_en;
+    hold_q         <= {STEPS{rst_n && owner && !step_clear}} & loop_en;
+    busy_q         <= {busy_q[SETTLE-2:0], fc_busy};
+    delay_q        <= delay;
+    e_rd_q         <= e_rd;
+    e_gate_q       <= e_gate;
+    fill_q         <= fill;
   end
 
   always_ff @(posedge clk) begin
@@ -127,25 +157,50 @@ module fly_trn_track_chk
   a_code_sp :
   assert property (code_valid |-> code_sp == active_sp);
   a_code_field :
-  assert property (code_valid |-> round_write || step_write);
+  assert property (code_valid |-> round_write || step_write || offset_write);
+  a_code_fc :
+  assert property (code_valid |-> !fc_busy);
   a_round_held :
-  assert property (round_write && !code_ready && mc_rst_n |=> osc_abort
-      || (code_valid && write == write_q));
+  assert property (round_write && !code_ready && mc_rst_n && !fc_busy |=> osc_abort
+      || (code_valid && write == write_q) || wr_inflight[step_ch_q]);
+  a_round_whole :
+  assert property (round_write |-> !code_delta);
   a_step_unit :
   assert property (step_write |-> code_delta && (code_value == VALUE_W'(1) || code_value == '1));
   a_step_gap :
-  assert property (step_write |-> !rd_inflight[code_ch] && !rd_cmd[code_ch]);
+  assert property (step_write |-> !rd_inflight[code_ch]);
+  a_offset_whole :
+  assert property (offset_write |-> !code_delta
+      && code_value[VALUE_W-1:OFF_W-1] inside {'0, '1});
+  a_offset_gap :
+  assert property (offset_write || round_write |-> !wr_inflight[code_ch]);
 
-  // a waiting step is withdrawn only when a read starts on its channel, or when the step is dropped
+  // a waiting step or offset is withdrawn only when a burst starts on its channel, or when it is dropped
   a_step_held :
-  assert property (step_write && !code_ready |=> code_valid || rd_inflight[step_ch_q]
-      || rd_cmd[step_ch_q] || step_gone_q || step_clear);
+  assert property ((step_write || offset_write) && !code_ready |=> code_valid
+      || rd_inflight[step_ch_q] || wr_inflight[step_ch_q]
+      || step_gone_q || step_clear);
   a_no_round_after_abort :
   assert property (aborted_q || osc_abort |-> !round_write);
   a_round_in_round :
   assert property (round_write |-> round_active);
   a_end_in_round :
   assert property (osc_end |-> round_active || osc_abort);
+
+  // the count of offset results on their way never wraps
+  a_offset_count :
+  assert property (calc_count != '1);
+
+  // a frequency change, a fill or a controller reset leaves nothing pending
+  a_clear_pending :
+  assert property (step_clear |=> pending == '0);
+
+  // the drift state holds through a frequency change, once moves already on their way have landed. It is
+  // unknown until the first fill, so the comparison is a case equality.
+  a_delay_hold :
+  assert property (busy_q[0] && fc_busy && !fill_q |-> delay === delay_q);
+  a_sums_hold :
+  assert property (busy_q == '1 && fc_busy && !fill_q |-> e_rd === e_rd_q && e_gate === e_gate_q);
 
   // counters saturate, and hold while the unit owns the bus
   for (genvar e = 0; e < STEPS; e++) begin : g_step
@@ -155,8 +210,10 @@ module fly_trn_track_chk
     assert property (vote[e] == VOTE_MAX |=> vote[e] != VOTE_MIN);
     a_vote_low :
     assert property (vote[e] == VOTE_MIN |=> vote[e] != VOTE_MAX);
+  end
+  for (genvar s = 0; s < ITEMS; s++) begin : g_item
     a_age_max :
-    assert property (age[e] == AGE_MAX |=> age[e] == AGE_MAX || age[e] == '0);
+    assert property (age[s] == AGE_MAX |=> age[s] == AGE_MAX || age[s] == '0);
   end
   a_timer_max :
   assert property (timer == TIMER_MAX |=> timer == TIMER_MAX || timer == '0);
@@ -167,6 +224,8 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .clk         (clk),
   .rst_n       (rst_n),
   .mc_rst_n    (mc_rst_n),
+  .fc_busy     (trk.fc_busy),
+  .fill        (cfg.fill),
   .osc_en      (cfg.cfg.osc_en),
   .osc_req     (trk.osc_req),
   .osc_go      (trk.osc_go),
@@ -191,13 +250,19 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .code_value  (code.value),
   .active_sp   (codes.active_sp),
   .rd_inflight (mon.rd_inflight),
-  .rd_cmd      (mon.rd_cmd),
+  .wr_inflight (mon.wr_inflight),
+  .rd_en       (cfg.cfg.rd_en),
+  .gate_en     (cfg.cfg.gate_en),
   .step_clear  (vote_clear),
   .step_sel    (u_vote.sel),
-  .pend_next   (u_vote.pend_next),
-  .step_en     (u_vote.entry_en),
+  .pending     (u_vote.pending),
+  .pending_next(u_vote.pending_next),
   .step_due    (u_vote.timed_out),
   .vote        (u_vote.vote_q),
   .age         (u_vote.age_q),
-  .timer       (timer_q)
+  .timer       (timer_q),
+  .calc_count  (u_osc.calc_count_q),
+  .delay       (drift.d),
+  .e_rd        (drift.e_rd),
+  .e_gate      (drift.e_gate)
 );

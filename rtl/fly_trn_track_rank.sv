@@ -17,6 +17,7 @@ module fly_trn_track_rank
   logic [NUM_CH-1:0][NUM_RANKS-1:0] sr_q;
   logic [NUM_CH-1:0][NUM_RANKS-1:0] enter;
   logic [NUM_CH-1:0][NUM_RANKS-1:0] leave;
+  logic                             missed_q;
   logic                             srx_q;
 
   // self-refresh entry and exit per rank
@@ -27,13 +28,23 @@ module fly_trn_track_rank
     end
   end
 
+  // the state follows the commands through a reset of the unit, which the controller does not see
   always_ff @(posedge clk) begin
-    if (!rst_n || !mc_rst_n) begin
-      sr_q  <= '0;
-      srx_q <= 1'b0;
+    if (!mc_rst_n) begin
+      sr_q <= '0;
     end else begin
-      sr_q  <= (sr_q | enter) & ~leave;
-      srx_q <= |leave;
+      sr_q <= (sr_q | enter) & ~leave;
+    end
+  end
+
+  // an exit during the unit's reset asks for its round once the reset is over
+  always_ff @(posedge clk) begin
+    if (!mc_rst_n) begin
+      missed_q <= 1'b0;
+      srx_q    <= 1'b0;
+    end else begin
+      missed_q <= !rst_n && (missed_q || |leave);
+      srx_q    <= rst_n && (missed_q || |leave);
     end
   end
 

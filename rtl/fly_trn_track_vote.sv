@@ -19,9 +19,15 @@ module fly_trn_track_vote
   input logic [NUM_CH-1:0][ LANES-1:0] gate_late,
   input logic [NUM_CH-1:0][RANK_W-1:0] vote_rank,
 
-  // reads on the phy side, and the bus owner
+  // new write offsets and drops from the rounds
+  input logic                                      off_valid,
+  input logic [$clog2(NUM_CH*NUM_RANKS*LANES)-1:0] off_die,
+  input logic                                      off_keep,
+  input logic [                         OFF_W-1:0] off_value,
+
+  // reads and writes on the phy side, and the bus owner
   input logic [NUM_CH-1:0] rd_inflight,
-  input logic [NUM_CH-1:0] rd_cmd,
+  input logic [NUM_CH-1:0] wr_inflight,
   input logic              owner,
 
   // short window
@@ -29,21 +35,25 @@ module fly_trn_track_vote
   input  logic go,
   output logic done,
 
-  // step write
-  output logic              step_valid,
-  input  logic              step_ready,
-  output logic [  CH_W-1:0] step_ch,
-  output logic [RANK_W-1:0] step_rank,
-  output logic [LANE_W-1:0] step_lane,
-  output logic              step_gate,
-  output logic              step_up
+  // step or write offset
+  output logic               step_valid,
+  input  logic               step_ready,
+  output logic [   CH_W-1:0] step_ch,
+  output logic [ RANK_W-1:0] step_rank,
+  output logic [ LANE_W-1:0] step_lane,
+  output field_e             step_field,
+  output logic [VALUE_W-1:0] step_value
 );
 
   localparam int LOOPS = 2;
   localparam int LOOP_DATA = 0;
   localparam int LOOP_GATE = 1;
   localparam int ENTRIES = NUM_CH * NUM_RANKS * LANES * LOOPS;
+  localparam int DIES = NUM_CH * NUM_RANKS * LANES;
+  localparam int ITEMS = ENTRIES + DIES;
+  localparam int ITEM_W = $clog2(ITEMS);
   localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int DIE_W = $clog2(DIES);
   localparam logic signed [VOTE_W-1:0] VOTE_MAX = {1'b0, {(VOTE_W - 1) {1'b1}}};
   localparam logic signed [VOTE_W-1:0] VOTE_MIN = {1'b1, {(VOTE_W - 1) {1'b0}}};
   localparam logic [GAP_TIMEOUT_W-1:0] AGE_MAX = '1;
@@ -56,35 +66,48 @@ module fly_trn_track_vote
 
   logic  [  LOOPS-1:0]                    loop_en;
   logic  [  LOOPS-1:0][       VOTE_W-1:0] loop_threshold;
-  logic  [ NUM_CH-1:0]                    gap;
+  logic  [ NUM_CH-1:0]                    rd_gap;
+  logic  [ NUM_CH-1:0]                    wr_gap;
 
-  // entry e is {ch, rank, lane, loop}
-  logic  [ENTRIES-1:0][         CH_W-1:0] entry_ch;
-  logic  [ENTRIES-1:0][       RANK_W-1:0] entry_rank;
-  logic  [ENTRIES-1:0][       LANE_W-1:0] entry_lane;
+  // item s is a read step {ch, rank, lane, loop} below ENTRIES, and a die's write offset above
+  logic  [  ITEMS-1:0][         CH_W-1:0] item_ch;
+  logic  [  ITEMS-1:0][       RANK_W-1:0] item_rank;
+  logic  [  ITEMS-1:0][       LANE_W-1:0] item_lane;
+  logic  [  ITEMS-1:0]                    pending;
+  logic  [  ITEMS-1:0]                    pending_next;
+  logic  [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age_q;
+  logic  [  ITEMS-1:0]                    candidate;
+  logic  [  ITEMS-1:0]                    timed_out;
+  logic  [  ITEMS-1:0]                    taken;
+  logic  [  ITEMS-1:0]                    flush_q;
+
   logic  [ENTRIES-1:0]                    entry_gate;
-  logic  [ENTRIES-1:0]                    entry_en;
   logic  [ENTRIES-1:0][       VOTE_W-1:0] vote_q;
   pend_e [ENTRIES-1:0]                    pend_q;
   pend_e [ENTRIES-1:0]                    pend_next;
-  logic  [ENTRIES-1:0][GAP_TIMEOUT_W-1:0] age_q;
-  logic  [ENTRIES-1:0]                    candidate;
-  logic  [ENTRIES-1:0]                    timed_out;
-  logic  [ENTRIES-1:0]                    taken;
-  logic  [ENTRIES-1:0]                    flush_q;
+  logic  [   DIES-1:0]                    wr_pend_q;
+  logic  [   DIES-1:0][        OFF_W-1:0] offset_q;
+
   logic                                   flush_active_q;
   logic                                   done_q;
   logic                                   req_q;
-  logic  [ENTRY_W-1:0]                    sel;
+  logic  [ ITEM_W-1:0]                    sel;
+  logic  [ ITEM_W-1:0]                    last_q;
+  logic                                   found;
+  logic  [  DIE_W-1:0]                    sel_die;
 
   assign loop_en[LOOP_DATA]        = rd_en;
   assign loop_en[LOOP_GATE]        = gate_en;
   assign loop_threshold[LOOP_DATA] = vote_threshold;
   assign loop_threshold[LOOP_GATE] = gate_threshold;
 
-  // a step is presented only while no read burst is in flight on its channel
-  assign gap                       = ~rd_inflight & ~rd_cmd;
+  // A read step goes only while no read burst is in flight on its channel, a write offset likewise. A
+  // command in the same cycle is left out of the test to keep it off the controller's command path, and
+  // the store holds its outputs under that command by itself.
+  assign rd_gap                    = ~rd_inflight;
+  assign wr_gap                    = ~wr_inflight;
 
+  // read loops
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     localparam int C = e / (NUM_RANKS * LANES * LOOPS);
     localparam int R = (e / (LANES * LOOPS)) % NUM_RANKS;
@@ -102,11 +125,10 @@ module fly_trn_track_vote
     pend_e                    kept;
     pend_e                    dir;
 
-    assign entry_ch[e] = CH_W'(C);
-    assign entry_rank[e] = RANK_W'(R);
-    assign entry_lane[e] = LANE_W'(L);
+    assign item_ch[e]   = CH_W'(C);
+    assign item_rank[e] = RANK_W'(R);
+    assign item_lane[e] = LANE_W'(L);
     assign entry_gate[e] = P == LOOP_GATE;
-    assign entry_en[e] = loop_en[P];
 
     // votes of the unit's own reads are not counted
     assign hit  = loop_en[P] && !owner && (P == LOOP_GATE ? gate_valid[C][L] : pd_valid[C][L])
@@ -143,42 +165,106 @@ module fly_trn_track_vote
       if (!rst_n || clear || !loop_en[P]) begin
         vote_q[e] <= '0;
         pend_q[e] <= PEND_NONE;
-        age_q[e]  <= '0;
       end else begin
         vote_q[e] <= reached ? '0 : vote_next;
         pend_q[e] <= pend_next[e];
-        if (pend_next[e] == PEND_NONE || kept == PEND_NONE) begin
-          age_q[e] <= '0;
-        end else if (age_q[e] != AGE_MAX) begin
-          age_q[e] <= age_q[e] + 1'b1;
-        end
       end
     end
 
-    assign candidate[e] = pend_q[e] != PEND_NONE && gap[C] && !clear;
-    assign timed_out[e] = pend_q[e] != PEND_NONE && gap_timeout != '0 && age_q[e] >= gap_timeout;
-    assign taken[e]     = step_valid && step_ready && sel == ENTRY_W'(e);
+    assign pending[e]      = pend_q[e] != PEND_NONE;
+    assign pending_next[e] = pend_next[e] != PEND_NONE && loop_en[P];
+    assign candidate[e]    = pending[e] && rd_gap[C];
   end
 
-  // lowest entry first
+  // write offsets, one per die. A new offset replaces a pending one and keeps its age.
+  for (genvar d = 0; d < DIES; d++) begin : g_die
+    localparam int C = d / (NUM_RANKS * LANES);
+    localparam int R = (d / LANES) % NUM_RANKS;
+    localparam int L = d % LANES;
+    localparam int S = ENTRIES + d;
+
+    logic hit;
+    logic set;
+
+    assign item_ch[S]   = CH_W'(C);
+    assign item_rank[S] = RANK_W'(R);
+    assign item_lane[S] = LANE_W'(L);
+
+    assign hit = off_valid && off_die == $bits(off_die)'(d);
+    assign set = hit && off_keep;
+    assign pending[S]      = wr_pend_q[d];
+    assign pending_next[S] = set || (wr_pend_q[d] && !taken[S] && !hit);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        wr_pend_q[d] <= 1'b0;
+      end else begin
+        wr_pend_q[d] <= pending_next[S];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (set) begin
+        offset_q[d] <= off_value;
+      end
+    end
+
+    assign candidate[S] = pending[S] && wr_gap[C];
+  end
+
+  // time waited for a gap
+  for (genvar s = 0; s < ITEMS; s++) begin : g_age
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear || !pending_next[s] || !pending[s] || taken[s]) begin
+        age_q[s] <= '0;
+      end else if (age_q[s] != AGE_MAX) begin
+        age_q[s] <= age_q[s] + 1'b1;
+      end
+    end
+
+    assign timed_out[s] = pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
+    assign taken[s]     = step_valid && step_ready && sel == ITEM_W'(s);
+  end
+
+  // round robin from the item after the last one taken, because a busy read loop would otherwise keep the
+  // write offsets and the other channel's steps waiting
   always_comb begin
-    sel = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (candidate[e]) begin
-        sel = ENTRY_W'(e);
+    sel   = '0;
+    found = 1'b0;
+    for (int k = 0; k < 2 * ITEMS; k++) begin
+      if (!found && candidate[k%ITEMS] && (k >= ITEMS || ITEM_W'(k) > last_q)) begin
+        sel   = ITEM_W'(k % ITEMS);
+        found = 1'b1;
       end
     end
   end
 
-  assign step_valid = |candidate;
-  assign step_ch    = entry_ch[sel];
-  assign step_rank  = entry_rank[sel];
-  assign step_lane  = entry_lane[sel];
-  assign step_gate  = entry_gate[sel];
-  assign step_up    = pend_q[sel] == PEND_UP;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q <= ITEM_W'(ITEMS - 1);
+    end else if (step_valid && step_ready) begin
+      last_q <= sel;
+    end
+  end
 
-  // short window: every step pending at go is applied before done. A window that is cut ends when
-  // the owner returns to the controller, with no done, because the sequencer no longer waits for it.
+  assign sel_die = DIE_W'(sel - ITEM_W'(ENTRIES));
+
+  always_comb begin
+    step_valid = |candidate && !clear;
+    step_ch    = item_ch[sel];
+    step_rank  = item_rank[sel];
+    step_lane  = item_lane[sel];
+    if (sel >= ITEM_W'(ENTRIES)) begin
+      step_field = F_WR_OFF;
+      step_value = VALUE_W'($signed(offset_q[sel_die]));
+    end else begin
+      step_field = entry_gate[sel[ENTRY_W-1:0]] ? F_GATE_OFF : F_RD_OFF;
+      step_value = pend_q[sel[ENTRY_W-1:0]] == PEND_UP ? VALUE_W'(1) : '1;
+    end
+  end
+
+  // step window. Everything pending at go is applied before done. A window that is cut ends when the
+  // owner returns to the controller, with no done, because the sequencer no longer waits for it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_q        <= '0;
@@ -186,14 +272,12 @@ module fly_trn_track_vote
       done_q         <= 1'b0;
     end else begin
       done_q <= 1'b0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (!owner) begin
-          flush_q[e] <= 1'b0;
-        end else if (go) begin
-          flush_q[e] <= pend_q[e] != PEND_NONE;
-        end else begin
-          flush_q[e] <= flush_q[e] && pend_next[e] != PEND_NONE && !clear && entry_en[e];
-        end
+      if (!owner) begin
+        flush_q <= '0;
+      end else if (go) begin
+        flush_q <= pending;
+      end else begin
+        flush_q <= flush_q & pending_next & {ITEMS{!clear}};
       end
       if (!owner) begin
         flush_active_q <= 1'b0;
@@ -206,7 +290,7 @@ module fly_trn_track_vote
     end
   end
 
-  // the request lasts while a step is overdue, so a gap that applies the step withdraws it
+  // the request lasts while something is overdue, so a gap that applies it withdraws the request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_q <= 1'b0;

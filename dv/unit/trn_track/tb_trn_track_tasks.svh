@@ -12,6 +12,7 @@ task automatic idle_inputs();
   u_trk_if.osc_abort = 1'b0;
   u_trk_if.rd_go     = 1'b0;
   u_trk_if.switched  = 1'b0;
+  u_trk_if.fc_busy   = 1'b0;
   u_cfg_if.start     = 1'b0;
   u_cfg_if.abort     = 1'b0;
   u_cfg_if.fill      = 1'b0;
@@ -30,25 +31,29 @@ task automatic default_cfg();
   u_cfg_if.cfg                = '0;
   u_cfg_if.cfg.ranks          = '1;
   u_cfg_if.cfg.byte_mode      = 1'b1;
-  u_cfg_if.cfg.osc_limit      = DELTA_W'(200);
+  u_cfg_if.cfg.osc_limit      = DELTA_W'(20);
   u_cfg_if.cfg.osc_threshold  = DELTA_W'(1);
   u_cfg_if.cfg.vote_threshold = VOTE_W'(4);
   u_cfg_if.cfg.gate_threshold = VOTE_W'(4);
   u_cfg_if.cfg.gap_timeout    = '0;
+  for (int sp = 0; sp < NUM_SP; sp++) begin
+    u_cfg_if.cfg.sp[sp].osc_ps     = RUN_PS_W'(960000);
+    u_cfg_if.cfg.sp[sp].code_scale = SCALE_W'(1119 >> sp);
+    u_cfg_if.cfg.sp[sp].code_ps    = PS_W'(59 << sp);
+  end
 endtask
 
-// random codes, k and base of every die, the same in the store and the reference
+// random trained codes, the same in the store and the reference, with no reference delay yet
 task automatic random_codes();
   for (int c = 0; c < NUM_CH; c++) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       store_q[c][r] = '0;
+      offs_q[c][r]  = '0;
       for (int l = 0; l < LANES; l++) begin
         store_q[c][r].rd_dqs[l] = CODE_W'($urandom_range(16, 239));
         store_q[c][r].gate[l]   = CODE_W'($urandom_range(16, 239));
         for (int b = 0; b < LANE_BITS; b++) store_q[c][r].wr_dq[l][b] = CODE_W'($urandom_range(40, 215));
-        store_q[c][r].base[l] = CNT_W'($urandom_range(400, 4000));
-        store_q[c][r].k[l]    = K_W'($urandom_range(1024, 16384));
-        die_count[c][r][l]    = int'(store_q[c][r].base[l]);
+        die_count[c][r][l] = 1000;
       end
     end
   end
@@ -65,26 +70,38 @@ task automatic clear_counts();
   exp_err_limit    = 0;
   exp_err_clamp    = 0;
   exp_rounds       = 0;
+  exp_confirms     = 0;
   steps_applied    = 0;
   steps_raised     = 0;
+  offsets_applied  = 0;
 endtask
 
-// both resets held, then released together
+// both resets held, then released together, and a fill that clears the drift state
 task automatic start();
   rst_n          = 1'b0;
   mc_rst_n       = 1'b0;
   traffic_on     = 1'b0;
   votes_on       = 1'b0;
   busy_hold      = 0;
+  wr_hold        = 0;
   read_pct       = 20;
+  write_pct      = 20;
   vote_pct       = 30;
   late_pct       = 70;
+  recenter_pct   = 0;
   window_busy    = 1'b0;
   owner          = 1'b0;
   active_sp      = '0;
   ref_sr         = '0;
   exp_count_stat = '0;
+  outcome_drop_ok = 1'b0;
+  move_due_q     = 1'b0;
   foreach (inflight_left[c]) inflight_left[c] = 0;
+  foreach (wr_left[c]) wr_left[c] = 0;
+  foreach (exp_outcome[c, r, l]) begin
+    exp_outcome[c][r][l] = OUT_NONE;
+    exp_d0_due[c][r][l]  = 1'b0;
+  end
   idle_inputs();
   default_cfg();
   random_codes();
@@ -92,39 +109,19 @@ task automatic start();
   clear_counts();
   rst_n    = 1'b1;
   mc_rst_n = 1'b1;
+  fill();
 endtask
 
-function automatic void check_codes(input string where);
-  for (int c = 0; c < NUM_CH; c++) begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (store_q[c][r].wr_dq[l] != ref_q[c][r].wr_dq[l]) begin
-          fail($sformatf("%s: ch %0d rank %0d lane %0d write dq %h, expected %h", where, c, r, l,
-                         store_q[c][r].wr_dq[l], ref_q[c][r].wr_dq[l]));
-        end
-        if (store_q[c][r].rd_dqs[l] != ref_q[c][r].rd_dqs[l]) begin
-          fail($sformatf("%s: ch %0d rank %0d lane %0d read dqs %0d, expected %0d", where, c, r, l,
-                         store_q[c][r].rd_dqs[l], ref_q[c][r].rd_dqs[l]));
-        end
-        if (store_q[c][r].gate[l] != ref_q[c][r].gate[l]) begin
-          fail($sformatf("%s: ch %0d rank %0d lane %0d gate %0d, expected %0d", where, c, r, l,
-                         store_q[c][r].gate[l], ref_q[c][r].gate[l]));
-        end
-        if (store_q[c][r].osc_applied[l] != ref_q[c][r].osc_applied[l]) begin
-          fail($sformatf("%s: ch %0d rank %0d lane %0d applied %0d, expected %0d", where, c, r, l,
-                         $signed(store_q[c][r].osc_applied[l]), $signed(ref_q[c][r].osc_applied[l])));
-        end
-        if (store_q[c][r].base[l] != ref_q[c][r].base[l]) begin
-          fail($sformatf("%s: ch %0d rank %0d lane %0d base %0d, expected %0d", where, c, r, l,
-                         store_q[c][r].base[l], ref_q[c][r].base[l]));
-        end
-      end
-    end
-  end
-endfunction
+task automatic fill();
+  u_cfg_if.fill = 1'b1;
+  @(negedge clk);
+  u_cfg_if.fill = 1'b0;
+  foreach (offs_q[c, r]) offs_q[c][r] = '0;
+  wait_cycles(2);
+endtask
 
 function automatic void check_results(input string where);
-  check_codes(where);
+  check_drift(where);
   if (got_err_count != exp_err_count) fail($sformatf("%s: %0d count errors, expected %0d", where, got_err_count, exp_err_count));
   if (got_err_limit != exp_err_limit) fail($sformatf("%s: %0d limit errors, expected %0d", where, got_err_limit, exp_err_limit));
   if (got_err_clamp != exp_err_clamp) fail($sformatf("%s: %0d clamp errors, expected %0d", where, got_err_clamp, exp_err_clamp));
@@ -143,8 +140,33 @@ function automatic logic [15:0] mrr_word(input int c, input int r, input logic [
   return {byte1, byte0};
 endfunction
 
-// a round as the sequencer runs it: go, the MRR results of the measured ranks, end
-task automatic round_start(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode);
+// a round as the sequencer runs it: go, the MRR results of the measured ranks, end. Pending write offsets
+// land first, in the gaps of the quiesced bus, as they would before the window opens.
+task automatic round_start(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode,
+                           input bit settle = 1'b1);
+  int waited;
+  int reads;
+  int writes;
+  bit traffic;
+  traffic    = traffic_on;
+  reads      = busy_hold;
+  writes     = wr_hold;
+  traffic_on = 1'b0;
+  if (settle) begin
+    busy_hold = 0;
+    wr_hold   = 0;
+  end
+  waited     = 0;
+  while (settle && (pending_offsets() != 0 || outcomes_left() != 0) && waited < 400) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (settle && pending_offsets() != 0) begin
+    fail($sformatf("write offsets still pending before a round, tracker has %b", u_dut.u_vote.wr_pend_q));
+  end
+  traffic_on         = traffic;
+  busy_hold          = reads;
+  wr_hold            = writes;
   owner              = 1'b1;
   u_trk_if.osc_go    = 1'b1;
   u_trk_if.osc_base  = base_mode;
@@ -186,21 +208,37 @@ task automatic round_reads(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input 
   owner     = 1'b0;
 endtask
 
+// the arithmetic ends with the round event within 256 cycles of the window's end, unless a frequency
+// change held it
 task automatic round_finish(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode,
                             input bit dropped);
   int waited;
+  bit held;
+  bit writes;
   u_trk_if.osc_end = 1'b1;
   if (!dropped) ref_round(ranks, base_mode);
   @(negedge clk);
   u_trk_if.osc_end = 1'b0;
-  waited = 0;
-  while (!u_trk_if.osc_done && waited < ROUND_LIMIT) begin
+  waited = 1;
+  held   = 1'b0;
+  writes = 1'b0;
+  while (!u_trk_if.osc_done && waited < ROUND_LIMIT + 2000) begin
+    held |= u_trk_if.fc_busy;
+    writes |= u_mon_if.wr_cmd != '0;
     @(negedge clk);
     waited++;
   end
   if (!u_trk_if.osc_done) fail("no osc_done");
+  else if (!held && !(base_mode && writes) && waited > ROUND_LIMIT) begin
+    fail($sformatf("round done %0d cycles after its end", waited));
+  end
   if (!dropped) exp_rounds++;
   wait_cycles(4);
+  if (!dropped && !outcome_drop_ok && outcomes_left() != 0) fail($sformatf("%0d die results not seen", outcomes_left()));
+  foreach (exp_outcome[c, r, l]) begin
+    exp_outcome[c][r][l] = OUT_NONE;
+    exp_d0_due[c][r][l]  = 1'b0;
+  end
 endtask
 
 task automatic run_round(input logic [NUM_CH-1:0][NUM_RANKS-1:0] ranks, input bit base_mode);
@@ -229,7 +267,8 @@ task automatic run_window();
   votes_on   = 1'b0;
   busy_hold  = 0;
   @(negedge clk);
-  while (u_mon_if.rd_inflight != '0) @(negedge clk);
+  wr_hold    = 0;
+  while (u_mon_if.rd_inflight != '0 || u_mon_if.wr_inflight != '0) @(negedge clk);
   owner = 1'b1;
   wait_cycles(2);
   window_busy    = 1'b1;
@@ -243,7 +282,7 @@ task automatic run_window();
     waited++;
   end
   if (!u_trk_if.rd_done) fail("no rd_done");
-  if (flush_left() != 0) fail($sformatf("%0d steps pending at go not applied by rd_done", flush_left()));
+  if (flush_left() != 0) fail($sformatf("%0d items pending at go not applied by rd_done", flush_left()));
   window_busy = 1'b0;
   owner       = 1'b0;
   traffic_on  = traffic;
@@ -261,20 +300,24 @@ task automatic mc_command(input int c, input cmd_e cmd, input logic [NUM_RANKS-1
   u_mon_if.mc_cs[c]        = '0;
 endtask
 
-// no votes, free gaps and a ready store until every step has landed
+// no votes, free gaps and a ready store until every step and offset has landed
 task automatic drain(input string where);
   int waited;
-  traffic_on = 1'b0;
-  votes_on   = 1'b0;
-  busy_hold  = 0;
-  ready_pct  = 100;
-  waited     = 0;
-  while ((pending_steps() != 0 || u_mon_if.rd_inflight != '0) && waited < 200) begin
+  traffic_on   = 1'b0;
+  votes_on     = 1'b0;
+  busy_hold    = 0;
+  wr_hold      = 0;
+  recenter_pct = 0;
+  ready_pct    = 100;
+  waited       = 0;
+  while ((pending_steps() != 0 || pending_offsets() != 0 || u_mon_if.rd_inflight != '0
+      || u_mon_if.wr_inflight != '0) && waited < 400) begin
     @(negedge clk);
     waited++;
   end
-  wait_cycles(4);
+  wait_cycles(6);
   if (pending_steps() != 0) fail($sformatf("%s: %0d steps never applied", where, pending_steps()));
+  if (pending_offsets() != 0) fail($sformatf("%s: %0d write offsets never applied", where, pending_offsets()));
   check_results(where);
 endtask
 

@@ -2,19 +2,19 @@
 
 localparam logic [NUM_CH-1:0][NUM_RANKS-1:0] ALL_RANKS = '1;
 
-task automatic set_die(input int c, input int r, input int l, input int base, input int k, input int count);
-  store_q[c][r].base[l] = CNT_W'(base);
-  store_q[c][r].k[l]    = K_W'(k);
-  ref_q[c][r].base[l]   = CNT_W'(base);
-  ref_q[c][r].k[l]      = K_W'(k);
-  die_count[c][r][l]    = count;
+function automatic void expect_equal(input string what, input int got, input int expected);
+  if (got != expected) fail($sformatf("%s: %0d, expected %0d", what, got, expected));
+endfunction
+
+task automatic all_counts(input int count);
+  foreach (die_count[c, r, l]) die_count[c][r][l] = count;
 endtask
 
-// every die at k = 1.0 and its count on its base, so a change equals base - count
-task automatic still_dies();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) set_die(c, r, l, 1000, 4096, 1000);
+// a base round that sets D and d0 of every die from its count
+task automatic base_all(input int count);
+  all_counts(count);
+  run_round(ALL_RANKS, 1'b1);
+  check_results("base round");
 endtask
 
 task automatic set_wr_dq(input int c, input int r, input int l, input int code);
@@ -24,264 +24,529 @@ task automatic set_wr_dq(input int c, input int r, input int l, input int code);
   end
 endtask
 
-function automatic void expect_equal(input string what, input int got, input int expected);
-  if (got != expected) fail($sformatf("%s: %0d, expected %0d", what, got, expected));
-endfunction
+task automatic set_d0(input int c, input int r, input int l, input int d0);
+  store_q[c][r].d0[l] = PS_W'(d0);
+  ref_q[c][r].d0[l]   = PS_W'(d0);
+endtask
 
 task automatic test_osc_count();
-  still_dies();
-  set_die(0, 0, 0, 1000, 4096, 0);
-  set_die(0, 1, 1, 1000, 4096, 16'hffff);
-  set_die(1, 0, 0, 1000, 4096, 990);
+  all_counts(1000);
+  die_count[0][0][0] = 0;
+  die_count[0][1][1] = 16'hffff;
   run_round(ALL_RANKS, 1'b0);
-  check_results("count");
+  check_results("bad counts");
   expect_equal("count errors", got_err_count, 2);
-  expect_equal("round writes", got_round_writes, 1);
+  expect_equal("unmeasured delay", int'(u_drift_if.d[0][0][0]), 0);
+  expect_equal("measured delay", int'(u_drift_if.d[1][0][0]), 7680);
+
+  // the discarded dies take their first good count
+  die_count[0][0][0] = 990;
+  die_count[0][1][1] = 1010;
+  run_round(ALL_RANKS, 1'b0);
+  check_results("good counts");
+  expect_equal("first delay", int'(u_drift_if.d[0][0][0]), 7757);
 endtask
 
 task automatic test_osc_limit();
-  u_cfg_if.cfg.osc_limit = DELTA_W'(50);
-  still_dies();
-  set_die(0, 0, 0, 1000, 4096, 900);
-  set_die(0, 0, 1, 1000, 4096, 1100);
-  set_die(1, 1, 0, 1000, 4096, 950);
-  set_die(1, 1, 1, 1000, 4096, 1051);
+  base_all(1000);
+  die_count[0][0][0] = 950;
+  die_count[0][0][1] = 1040;
+  die_count[1][1][0] = 959;
+  die_count[1][1][1] = 958;
   run_round(ALL_RANKS, 1'b0);
   check_results("limit");
   expect_equal("limit errors", got_err_limit, 3);
-  expect_equal("round writes", got_round_writes, 1);
+  expect_equal("held delay", int'(u_drift_if.d[0][0][0]), 7680);
+  expect_equal("taken delay", int'(u_drift_if.d[0][0][1]), 7384);
 endtask
 
 task automatic test_osc_below();
+  u_cfg_if.cfg.osc_limit     = DELTA_W'(200);
   u_cfg_if.cfg.osc_threshold = DELTA_W'(8);
-  still_dies();
-  set_die(0, 0, 0, 1000, 4096, 995);
-  set_die(0, 0, 1, 1000, 4096, 1007);
-  set_die(0, 1, 0, 1000, 4096, 992);
-  set_die(0, 1, 1, 1000, 4096, 1008);
-  set_die(1, 0, 0, 1000, 1000, 996);
+  base_all(1000);
+  die_count[0][0][0] = 950;
+  die_count[0][0][1] = 940;
+  die_count[0][1][0] = 1060;
+  die_count[0][1][1] = 1080;
   run_round(ALL_RANKS, 1'b0);
-  check_results("threshold 8");
-  expect_equal("round writes", got_round_writes, 2);
+  drain("threshold 8");
+  expect_equal("offsets applied", offsets_applied, 2);
 
-  // a small negative product still shifts down to -1, and the two lanes moved above move back
+  // with a threshold of 1 the small ones follow
   u_cfg_if.cfg.osc_threshold = DELTA_W'(1);
-  still_dies();
-  set_die(1, 1, 1, 1000, 1000, 1004);
+  die_count[0][0][0] = 951;
+  die_count[0][1][0] = 1061;
   run_round(ALL_RANKS, 1'b0);
-  check_results("threshold 1");
-  expect_equal("round writes", got_round_writes, 5);
-  expect_equal("write dq", int'(store_q[1][1].wr_dq[1][0]), int'(ref_q[1][1].wr_dq[1][0]));
+  drain("threshold 1");
+  expect_equal("offsets applied", offsets_applied, 4);
+
+  // a threshold of 0 acts as 1
+  u_cfg_if.cfg.osc_threshold = '0;
+  die_count[0][0][0] = 960;
+  run_round(ALL_RANKS, 1'b0);
+  drain("threshold 0");
+  expect_equal("offsets applied", offsets_applied, 5);
 endtask
 
-task automatic test_osc_k_zero();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) set_die(c, r, l, 1000, 0, (c + r + l) % 2 == 0 ? 0 : 700);
+// a die whose d0 is 0 is not tracked: its delay follows, its offset stays 0
+task automatic test_osc_d0_zero();
+  all_counts(1000);
   run_round(ALL_RANKS, 1'b0);
-  check_results("k zero");
-  expect_equal("round writes", got_round_writes, 0);
-  expect_equal("count errors", got_err_count, 0);
+  all_counts(960);
+  run_round(ALL_RANKS, 1'b0);
+  drain("d0 zero");
+  expect_equal("offsets applied", offsets_applied, 0);
+  expect_equal("delay", int'(u_drift_if.d[1][1][1]), 8000);
+
+  // a write-eye result of one lane gives it a reference, and the next change moves it alone
+  set_d0(1, 1, 1, 7680);
+  die_count[1][1][1] = 950;
+  run_round(ALL_RANKS, 1'b0);
+  drain("one lane trained");
+  expect_equal("offsets applied", offsets_applied, 1);
+  if (offs_q[1][1].wr_dq[1] == '0) fail("no offset on the trained lane");
 endtask
 
 task automatic test_osc_x16();
   u_cfg_if.cfg.byte_mode = 1'b0;
   for (int c = 0; c < NUM_CH; c++) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      set_die(c, r, 0, 1000 + 100 * r, 4096, 1000 - 10 * (c + 1));
-      set_die(c, r, 1, 1020, 8192, 5);
+      die_count[c][r][0] = 1000 + 10 * r;
+      die_count[c][r][1] = 5;
+    end
+  end
+  run_round(ALL_RANKS, 1'b1);
+  check_results("x16 base");
+  for (int c = 0; c < NUM_CH; c++) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      die_count[c][r][0] = 980 - 10 * c;
+      expect_equal("lanes of one die", int'(u_drift_if.d[c][r][1]), int'(u_drift_if.d[c][r][0]));
     end
   end
   run_round(ALL_RANKS, 1'b0);
-  check_results("x16");
-  expect_equal("round writes", got_round_writes, 8);
+  drain("x16");
+  expect_equal("offsets applied", offsets_applied, 8);
 endtask
 
 task automatic test_osc_byte();
-  u_cfg_if.cfg.byte_mode = 1'b1;
+  base_all(3000);
   for (int c = 0; c < NUM_CH; c++) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      set_die(c, r, 0, 3000, 4096, 3000 - 3 - c - r);
-      set_die(c, r, 1, 3000, 4096, 3000 + 9 + c + r);
+      die_count[c][r][0] = 3000 - 60 - c - r;
+      die_count[c][r][1] = 3000 + 70 + c + r;
     end
   end
   run_round(ALL_RANKS, 1'b0);
-  check_results("byte mode");
-  expect_equal("round writes", got_round_writes, 8);
+  drain("byte mode");
+  expect_equal("offsets applied", offsets_applied, 8);
 endtask
 
+// two dies trained at different delays drift by the same picoseconds and each moves by its own scale
 task automatic test_osc_two_dies();
-  int before0;
-  int before1;
-  u_cfg_if.cfg.byte_mode = 1'b1;
-  still_dies();
-  set_die(0, 1, 0, 2000, 1024, 1980);
-  set_die(0, 1, 1, 500, 16384, 495);
-  before0 = int'(store_q[0][1].wr_dq[0][0]);
-  before1 = int'(store_q[0][1].wr_dq[1][0]);
+  all_counts(1000);
+  die_count[0][1][0] = 2000;
+  die_count[0][1][1] = 500;
+  run_round(ALL_RANKS, 1'b1);
+  check_results("two bases");
+  die_count[0][1][0] = 1975;
+  die_count[0][1][1] = 495;
   run_round(ALL_RANKS, 1'b0);
-  check_results("two dies");
-  expect_equal("die 0 code", int'(store_q[0][1].wr_dq[0][0]), before0 + 5);
-  expect_equal("die 1 code", int'(store_q[0][1].wr_dq[1][0]), before1 + 20);
+  drain("two dies");
+  expect_equal("die 0 offset", off_of(offs_q[0][1].wr_dq[0]), offset_of(3889, 3840, 1119, 1'b0));
+  expect_equal("die 1 offset", off_of(offs_q[0][1].wr_dq[1]), offset_of(15515, 15360, 1119, 1'b0));
 endtask
 
 task automatic test_osc_base();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) set_die(c, r, l, 0, 4096, 1500 + 37 * c + 11 * r + 3 * l);
+  all_counts(1500);
   die_count[0][1][0] = 0;
   die_count[1][0][1] = 16'hffff;
   run_round(ALL_RANKS, 1'b1);
   check_results("bad base counts");
   expect_equal("base writes", got_round_writes, 6);
   expect_equal("count errors", got_err_count, 2);
-  expect_equal("kept base", int'(store_q[0][1].base[0]), 0);
+  expect_equal("kept d0", int'(store_q[0][1].d0[0]), 0);
 
-  die_count[0][1][0] = 1500 + 11;
-  die_count[1][0][1] = 1500 + 37 + 3;
-  run_round(ALL_RANKS, 1'b1);
-  check_results("base round");
-  expect_equal("base count", int'(store_q[1][1].base[1]), 1500 + 37 + 11 + 3);
-  expect_equal("base writes", got_round_writes, 14);
-
-  // the same counts against the new base change nothing
+  // a base round far from the present delay is taken, and clears the write offset
+  die_count[0][1][0] = 1500;
+  die_count[1][0][1] = 1540;
   run_round(ALL_RANKS, 1'b0);
-  check_results("same counts");
-  expect_equal("round writes", got_round_writes, 14);
-
+  all_counts(1480);
+  run_round(ALL_RANKS, 1'b0);
+  drain("drift before base");
+  all_counts(700);
+  run_round(ALL_RANKS, 1'b1);
+  drain("base round");
+  expect_equal("limit errors", got_err_limit, 0);
   for (int c = 0; c < NUM_CH; c++)
     for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) die_count[c][r][l] -= 6;
+      for (int l = 0; l < LANES; l++) expect_equal("offset after base", off_of(offs_q[c][r].wr_dq[l]), 0);
+
+  // the same counts against the new reference change nothing
   run_round(ALL_RANKS, 1'b0);
-  check_results("drift after base");
-  expect_equal("round writes", got_round_writes, 22);
+  drain("same counts");
+  all_counts(694);
+  run_round(ALL_RANKS, 1'b0);
+  drain("drift after base");
 endtask
 
 task automatic test_osc_clamp();
-  still_dies();
+  u_cfg_if.cfg.osc_limit = DELTA_W'(200);
   set_wr_dq(0, 0, 0, 250);
-  set_die(0, 0, 0, 1000, 4096, 980);
-  set_wr_dq(1, 1, 1, 5);
-  set_die(1, 1, 1, 1000, 4096, 1020);
-  set_die(1, 0, 1, 1000, 4096, 990);
+  set_wr_dq(1, 1, 1, 3);
+  base_all(1000);
+  die_count[0][0][0] = 950;
+  die_count[1][1][1] = 1050;
+  die_count[1][0][1] = 990;
   run_round(ALL_RANKS, 1'b0);
-  check_results("clamp");
+  drain("clamp");
   expect_equal("clamp errors", got_err_clamp, 2);
-  expect_equal("clamped code", int'(store_q[0][0].wr_dq[0][1]), 255);
-  expect_equal("clamped code", int'(store_q[1][1].wr_dq[1][0]), 0);
-endtask
+  expect_equal("clamped code", int'(tracked[0][0].wr_dq[0][1]), 255);
+  expect_equal("clamped code", int'(tracked[1][1].wr_dq[1][0]), 0);
 
-task automatic test_osc_abort();
-  int taken;
-  still_dies();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) die_count[c][r][l] = 970;
-
-  // results held by the store when the sequencer aborts
-  ready_pct = 0;
-  round_start(ALL_RANKS, 1'b0);
-  round_reads(ALL_RANKS, 1'b0);
-  u_trk_if.osc_end = 1'b1;
-  @(negedge clk);
-  u_trk_if.osc_end = 1'b0;
-  wait_cycles(6);
-  if (!u_code_if.valid) fail("no round write waiting");
-  ready_pct = 100;
-  ready     = 1'b1;
-  u_trk_if.osc_abort = 1'b1;
-  @(negedge clk);
-  u_trk_if.osc_abort = 1'b0;
-  wait_cycles(30);
-  expect_equal("round writes after abort", got_round_writes, 0);
-  if (u_trk_if.osc_done) fail("osc_done after abort");
-
-  // an abort in the middle of the writes keeps those already taken
-  ready_pct = 40;
-  round_start(ALL_RANKS, 1'b0);
-  round_reads(ALL_RANKS, 1'b0);
-  u_trk_if.osc_end = 1'b1;
-  @(negedge clk);
-  u_trk_if.osc_end = 1'b0;
-  while (got_round_writes < 3) @(negedge clk);
-  taken = got_round_writes;
-  u_trk_if.osc_abort = 1'b1;
-  @(negedge clk);
-  u_trk_if.osc_abort = 1'b0;
-  wait_cycles(30);
-  expect_equal("round writes after a late abort", got_round_writes, taken);
-
-  // the next round runs in full, against the changes that the store took before the abort
-  ready_pct = 70;
-  for (int c = 0; c < NUM_CH; c++) begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int l = 0; l < LANES; l++) begin
-        ref_q[c][r].wr_dq[l]       = store_q[c][r].wr_dq[l];
-        ref_q[c][r].osc_applied[l] = store_q[c][r].osc_applied[l];
-      end
-    end
-  end
+  // the offset keeps its value, so the code returns with the drift
+  die_count[0][0][0] = 1000;
+  die_count[1][1][1] = 1000;
   run_round(ALL_RANKS, 1'b0);
-  check_results("after abort");
+  drain("unclamped");
+  expect_equal("returned code", int'(tracked[0][0].wr_dq[0][1]), 251);
 endtask
 
-// a drift that holds still moves the codes once, and each later round adds only the difference
+// the sequencer aborts a round before its end: nothing is computed and no done follows
+task automatic test_osc_abort();
+  base_all(1000);
+  all_counts(970);
+  round_start(ALL_RANKS, 1'b0);
+  round_reads(ALL_RANKS, 1'b0);
+  u_trk_if.osc_abort = 1'b1;
+  @(negedge clk);
+  u_trk_if.osc_abort = 1'b0;
+  for (int i = 0; i < 300; i++) begin
+    if (u_trk_if.osc_done) fail("osc_done after abort");
+    @(negedge clk);
+  end
+  drain("after abort");
+  expect_equal("delay after abort", int'(u_drift_if.d[0][0][0]), 7680);
+
+  // the next round runs in full
+  run_round(ALL_RANKS, 1'b0);
+  drain("round after abort");
+endtask
+
+// a drift that holds still moves the offsets once, and each later round moves them only on a change
 task automatic test_osc_steady();
-  int code0;
-  int code1;
-  still_dies();
-  set_die(0, 0, 0, 1000, 4096, 990);
-  set_die(0, 0, 1, 1000, 8192, 995);
-  store_q[0][0].osc_applied[1] = APPLIED_W'(7);
-  ref_q[0][0].osc_applied[1]   = APPLIED_W'(7);
-  code0 = int'(store_q[0][0].wr_dq[0][0]);
-  code1 = int'(store_q[0][0].wr_dq[1][0]);
+  u_cfg_if.cfg.osc_limit = DELTA_W'(100);
+  base_all(1000);
+  die_count[0][0][0] = 970;
+  die_count[0][0][1] = 960;
   for (int round = 0; round < 4; round++) begin
     run_round(ALL_RANKS, 1'b0);
-    check_results($sformatf("steady drift, round %0d", round));
-    expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 10);
-    expect_equal("lane 1 code", int'(store_q[0][0].wr_dq[1][0]), code1 + 3);
-    expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 10);
-    expect_equal("lane 1 applied", int'($signed(store_q[0][0].osc_applied[1])), 10);
+    drain($sformatf("steady drift, round %0d", round));
   end
-  expect_equal("round writes", got_round_writes, 2);
+  expect_equal("offsets applied", offsets_applied, 2);
+  expect_equal("lane 0 offset", off_of(offs_q[0][0].wr_dq[0]), 4);
 
-  // more drift moves the lane by the difference only
-  die_count[0][0][0] = 985;
+  die_count[0][0][0] = 960;
   run_round(ALL_RANKS, 1'b0);
-  check_results("more drift");
-  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 15);
-  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 15);
+  drain("more drift");
+  expect_equal("lane 0 offset", off_of(offs_q[0][0].wr_dq[0]), 5);
 
-  // a difference under the threshold is not written and not counted as applied
+  // a change under the threshold is not applied
   u_cfg_if.cfg.osc_threshold = DELTA_W'(4);
-  die_count[0][0][0] = 982;
+  die_count[0][0][0] = 955;
   run_round(ALL_RANKS, 1'b0);
-  check_results("under the threshold");
-  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 15);
-  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 15);
-  expect_equal("round writes", got_round_writes, 3);
+  drain("under the threshold");
+  expect_equal("lane 0 offset", off_of(offs_q[0][0].wr_dq[0]), 5);
 
   // the drift goes away and both lanes return to their trained codes
   u_cfg_if.cfg.osc_threshold = DELTA_W'(1);
-  die_count[0][0][0] = 1000;
-  die_count[0][0][1] = 1000;
+  all_counts(1000);
   run_round(ALL_RANKS, 1'b0);
-  check_results("drift gone");
-  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0);
-  expect_equal("lane 1 code", int'(store_q[0][0].wr_dq[1][0]), code1 - 7);
-  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 0);
-  expect_equal("round writes", got_round_writes, 5);
+  drain("drift gone");
+  expect_equal("lane 0 offset", off_of(offs_q[0][0].wr_dq[0]), 0);
+  expect_equal("lane 1 offset", off_of(offs_q[0][0].wr_dq[1]), 0);
+endtask
 
-  // a base round starts the sum again from the new base
-  die_count[0][0][0] = 990;
+// the divider against the bench's quotient over many counts and run times
+task automatic test_div();
+  int edges [8] = '{1, 2, 3, 117, 118, 65533, 65534, 256};
+  u_cfg_if.cfg.osc_limit = '1;
+  for (int round = 0; round < 48; round++) begin
+    u_cfg_if.cfg.sp[0].osc_ps = RUN_PS_W'(round % 4 == 0 ? $urandom_range(1, (1 << RUN_PS_W) - 1) : 960000);
+    foreach (die_count[c, r, l]) begin
+      die_count[c][r][l] = round < 4 ? edges[(c * 4 + r * 2 + l + round) % 8] : $urandom_range(1, 65534);
+    end
+    run_round(ALL_RANKS, round % 8 == 0);
+    drain($sformatf("divider round %0d", round));
+  end
+endtask
+
+// a step beyond the limit is held and confirmed by a round requested at once, a single bad count is
+// filtered
+task automatic test_osc_confirm();
+  u_cfg_if.cfg.osc_en = 1'b1;
+  base_all(1000);
+  die_count[0][1][0] = 900;
   run_round(ALL_RANKS, 1'b0);
+  check_results("candidate");
+  expect_equal("limit errors", got_err_limit, 1);
+  expect_equal("held delay", int'(u_drift_if.d[0][1][0]), 7680);
+  expect_osc_req(0, 3, "confirming round");
+  run_round(ALL_RANKS, 1'b0);
+  drain("confirmed");
+  expect_equal("confirmed delay", int'(u_drift_if.d[0][1][0]), 8533);
+  expect_no_osc_req(40, "after the confirmation");
+
+  // a single bad count makes a candidate that the next round drops
+  die_count[0][1][0] = 800;
+  run_round(ALL_RANKS, 1'b0);
+  expect_osc_req(0, 3, "bad count");
+  die_count[0][1][0] = 901;
+  run_round(ALL_RANKS, 1'b0);
+  drain("filtered");
+  expect_equal("filtered delay", int'(u_drift_if.d[0][1][0]), 8523);
+  expect_no_osc_req(40, "after the filtered count");
+  die_count[0][1][0] = 800;
+  run_round(ALL_RANKS, 1'b0);
+  drain("new candidate");
+  expect_equal("limit errors", got_err_limit, 3);
+  expect_equal("held delay", int'(u_drift_if.d[0][1][0]), 8523);
+
+  // a confirming request waits while tracking is off, and goes with it
+  u_cfg_if.cfg.osc_en = 1'b0;
+  wait_cycles(3);
+  if (u_trk_if.osc_req) fail("osc_req with tracking off");
+endtask
+
+// the first measurement after a fill is taken whatever its distance
+task automatic test_osc_first();
+  for (int c = 0; c < NUM_CH; c++)
+    for (int r = 0; r < NUM_RANKS; r++)
+      for (int l = 0; l < LANES; l++) die_count[c][r][l] = 300 + 500 * (c * 4 + r * 2 + l);
+  run_round(ALL_RANKS, 1'b0);
+  check_results("first after power-up fill");
+  expect_equal("limit errors", got_err_limit, 0);
+  expect_equal("first delay", int'(u_drift_if.d[1][1][1]), 7680000 / 3800);
+
+  // after the first, a far count is a candidate
+  all_counts(1000);
+  run_round(ALL_RANKS, 1'b0);
+  check_results("second measurement");
+  expect_equal("limit errors", got_err_limit, 8);
+
+  // a base round is taken, and so is the first round after a new fill
   run_round(ALL_RANKS, 1'b1);
-  check_results("base after drift");
-  expect_equal("lane 0 applied", int'($signed(store_q[0][0].osc_applied[0])), 0);
+  all_counts(1100);
+  fill();
   run_round(ALL_RANKS, 1'b0);
-  check_results("same counts after the base");
-  expect_equal("lane 0 code", int'(store_q[0][0].wr_dq[0][0]), code0 + 10);
+  drain("first after a fill");
+  expect_equal("limit errors", got_err_limit, 8);
+  expect_equal("delay after fill", int'(u_drift_if.d[0][0][0]), 6981);
+endtask
+
+// write offsets wait for a gap in the writes of their channel, and read bursts do not hold them
+task automatic test_wr_gap();
+  int applied;
+  base_all(1000);
+  all_counts(970);
+  wr_hold   = 100000;
+  busy_hold = 0;
+  run_round(ALL_RANKS, 1'b0);
+  wait_cycles(50);
+  expect_equal("offsets applied with no write gap", offsets_applied, 0);
+  if (pending_offsets() != 8) fail($sformatf("%0d write offsets pending, expected 8", pending_offsets()));
+  if (u_trk_if.rd_req) fail("read request with no gap timeout");
+
+  // reads everywhere and no writes
+  busy_hold = 300;
+  wr_hold   = 0;
+  wait_cycles(40);
+  expect_equal("offsets applied in write gaps", offsets_applied, 8);
+  busy_hold = 0;
+  drain("write gaps");
+
+  // mixed traffic
+  all_counts(990);
+  traffic_on = 1'b1;
+  read_pct   = 30;
+  write_pct  = 40;
+  run_round(ALL_RANKS, 1'b0);
+  wait_cycles(400);
+  drain("mixed traffic");
+  expect_equal("offsets applied", offsets_applied, 16);
+endtask
+
+// offsets that find no gap within the gap time ask for a step window, which applies them all
+task automatic test_wr_window();
+  int waited;
+  u_cfg_if.cfg.gap_timeout = GAP_TIMEOUT_W'(40);
+  base_all(1000);
+  all_counts(960);
+  wr_hold = 100000;
+  run_round(ALL_RANKS, 1'b0);
+  waited = 0;
+  while (!u_trk_if.rd_req && waited < 100) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!u_trk_if.rd_req) fail("no rd_req for overdue write offsets");
+  expect_equal("offsets applied before the window", offsets_applied, 0);
+  run_window();
+  if (pending_offsets() != 0) fail("write offsets left after the window");
+  expect_equal("offsets applied in the window", offsets_applied, 8);
+  wait_cycles(2);
+  if (u_trk_if.rd_req) fail("rd_req after the window");
+  drain("write window");
+endtask
+
+// a frequency change drops pending work, holds the arithmetic, and leaves the drift state alone
+task automatic test_fc_busy();
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][PS_W-1:0] delay;
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.gate_en        = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gate_threshold = VOTE_W'(2);
+  base_all(1000);
+
+  // steps and write offsets pending with no gaps
+  all_counts(960);
+  wr_hold   = 100000;
+  busy_hold = 100000;
+  votes_on  = 1'b1;
+  run_round(ALL_RANKS, 1'b0);
+  wait_cycles(30);
+  if (pending_steps() == 0 || pending_offsets() == 0) fail("nothing pending before the change");
+  u_trk_if.fc_busy = 1'b1;
+  wait_cycles(2);
+  if (pending_steps() != 0 || pending_offsets() != 0) fail("reference left items pending");
+  busy_hold = 0;
+  wr_hold   = 0;
+  wait_cycles(200);
+  expect_equal("offsets applied during the change", offsets_applied, 0);
+  if (u_dut.u_vote.pending != '0) fail("items pending during the change");
+  if (u_dut.u_vote.vote_q != '0) fail("votes counted during the change");
+  votes_on = 1'b0;
+  u_trk_if.fc_busy = 1'b0;
+  wait_cycles(4);
+  drain("change dropped the pending work");
+
+  // a round's arithmetic waits for the end of the change
+  all_counts(940);
+  round_start(ALL_RANKS, 1'b0);
+  round_reads(ALL_RANKS, 1'b0);
+  fork
+    round_finish(ALL_RANKS, 1'b0, 1'b0);
+    begin
+      u_trk_if.fc_busy = 1'b1;
+      delay = u_drift_if.d;
+      for (int i = 0; i < 300; i++) begin
+        @(negedge clk);
+        if (u_drift_if.d != delay) fail("delay changed during a frequency change");
+        if (u_trk_if.osc_done) fail("round done during a frequency change");
+      end
+      u_trk_if.fc_busy = 1'b0;
+    end
+  join
+  drain("round held by the change");
+  if (u_drift_if.d[0][0][0] == delay[0][0][0]) fail("round did not resume");
+endtask
+
+// a step of a code at its clamp is refused by the store, raises CLAMP, and moves no drift sum
+task automatic test_step_clamp();
+  for (int r = 0; r < NUM_RANKS; r++) begin
+    for (int l = 0; l < LANES; l++) begin
+      store_q[0][r].rd_dqs[l] = CODE_W'(CODE_MAX);
+      ref_q[0][r].rd_dqs[l]   = CODE_W'(CODE_MAX);
+      store_q[1][r].gate[l]   = '0;
+      ref_q[1][r].gate[l]     = '0;
+    end
+  end
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.gate_en        = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gate_threshold = VOTE_W'(2);
+  late_pct  = 100;
+  ready_pct = 100;
+  votes_on  = 1'b1;
+  wait_cycles(300);
+  votes_on = 1'b0;
+  drain("clamped read steps");
+  if (got_err_clamp == 0) fail("no clamped step");
+  for (int r = 0; r < NUM_RANKS; r++) begin
+    for (int l = 0; l < LANES; l++) begin
+      expect_equal("read sum at the clamp", int'($signed(u_drift_if.e_rd[0][r][l])), 0);
+      expect_equal("read offset at the clamp", off_of(offs_q[0][r].rd_dqs[l]), 0);
+    end
+  end
+  if (steps_applied == got_err_clamp) fail("no step applied away from the clamp");
+endtask
+
+// drift sums follow every move at the code step of the active set point, and saturate
+task automatic test_moves();
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.gate_en        = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gate_threshold = VOTE_W'(2);
+  traffic_on   = 1'b1;
+  votes_on     = 1'b1;
+  recenter_pct = 20;
+  wait_cycles(1500);
+  active_sp = SP_W'(2);
+  wait_cycles(1500);
+  drain("moves");
+  if (steps_applied < 20) fail($sformatf("only %0d steps applied", steps_applied));
+
+  // moves of one lane in consecutive cycles, each added to the sum the last one left
+  traffic_on   = 1'b0;
+  votes_on     = 1'b0;
+  wait_cycles(20);
+  inject_burst = 12;
+  wait_cycles(30);
+  drain("back-to-back moves");
+
+  // a large code step runs the sums into their limits
+  u_cfg_if.cfg.sp[2].code_ps = PS_W'(16'h7000);
+  traffic_on   = 1'b1;
+  votes_on     = 1'b1;
+  late_pct     = 90;
+  recenter_pct = 40;
+  wait_cycles(2000);
+  late_pct = 10;
+  wait_cycles(2000);
+  drain("saturated sums");
+endtask
+
+// the rank state follows the commands through a reset of the unit, and an exit in it asks for a round
+task automatic test_rank_reset();
+  u_cfg_if.cfg.osc_en = 1'b1;
+  mc_command(0, CMD_SRE, 2'b01);
+  rst_n = 1'b0;
+  wait_cycles(2);
+  if (u_trk_if.sr != 4'b0001) fail($sformatf("rank state %b in the unit's reset", u_trk_if.sr));
+  mc_command(1, CMD_SRE, 2'b10);
+  mc_command(0, CMD_SRX, 2'b01);
+  mc_command(0, CMD_SRE, 2'b10);
+  wait_cycles(2);
+  rst_n = 1'b1;
+  if (u_trk_if.sr != 4'b1010) fail($sformatf("rank state %b after the unit's reset", u_trk_if.sr));
+  expect_osc_req(0, 3, "exit during the reset");
+  take_osc_req();
+  expect_no_osc_req(30, "after the round");
+
+  // with no exit during the reset, no round is asked for
+  rst_n = 1'b0;
+  mc_command(1, CMD_SRE, 2'b01);
+  wait_cycles(2);
+  rst_n = 1'b1;
+  expect_no_osc_req(30, "no exit during the reset");
+  if (u_trk_if.sr != 4'b1110) fail($sformatf("rank state %b", u_trk_if.sr));
+
+  // the controller's reset wakes every rank
+  mc_rst_n = 1'b0;
+  wait_cycles(2);
+  if (u_trk_if.sr != '0) fail("ranks asleep in controller reset");
+  mc_rst_n = 1'b1;
+  wait_cycles(4);
+  check_results("rank reset");
 endtask
 
 task automatic test_sr_round();
@@ -304,12 +569,10 @@ task automatic test_sr_round();
   mc_command(0, CMD_SRX, 2'b10);
   expect_osc_req(0, 3, "exit");
   if (u_trk_if.sr != 4'b1100) fail($sformatf("rank state %b after exit", u_trk_if.sr));
-  still_dies();
-  set_die(0, 1, 0, 1000, 4096, 990);
-  set_die(1, 1, 0, 1000, 4096, 900);
   run_round(awake_ranks(), 1'b0);
-  check_results("after exit");
-  expect_equal("round writes", got_round_writes, 1);
+  drain("after exit");
+  expect_equal("measured delay", int'(u_drift_if.d[0][1][0]), 7680);
+  expect_equal("asleep delay", int'(u_drift_if.d[1][1][0]), 0);
 
   // without oscillator tracking an exit requests nothing
   u_cfg_if.cfg.osc_en = 1'b0;
@@ -319,17 +582,15 @@ task automatic test_sr_round();
 endtask
 
 task automatic test_sr_skip();
+  base_all(1000);
   mc_command(1, CMD_SRE, 2'b10);
   wait_cycles(2);
-  still_dies();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) die_count[c][r][l] = 990;
+  all_counts(960);
   round_start(awake_ranks(), 1'b0);
   round_reads(awake_ranks(), 1'b1);
   round_finish(4'b0111, 1'b0, 1'b0);
-  check_results("rank in self-refresh");
-  expect_equal("round writes", got_round_writes, 6);
+  drain("rank in self-refresh");
+  expect_equal("offsets applied", offsets_applied, 6);
 endtask
 
 task automatic test_votes();
@@ -409,16 +670,6 @@ endtask
 
 task automatic test_step_gap();
   int applied;
-
-  // channel 0 codes at the ends of their range, so its steps clamp
-  for (int r = 0; r < NUM_RANKS; r++) begin
-    for (int l = 0; l < LANES; l++) begin
-      store_q[0][r].rd_dqs[l] = CODE_W'(CODE_MAX);
-      store_q[0][r].gate[l]   = '0;
-      ref_q[0][r].rd_dqs[l]   = CODE_W'(CODE_MAX);
-      ref_q[0][r].gate[l]     = '0;
-    end
-  end
   u_cfg_if.cfg.rd_en          = 1'b1;
   u_cfg_if.cfg.gate_en        = 1'b1;
   u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
@@ -432,12 +683,12 @@ task automatic test_step_gap();
   if (steps_applied != applied) fail("a step applied with no gap");
   if (pending_steps() == 0) fail("no step pending");
   ready_pct = 100;
+  wr_hold   = 400;
   while (busy_hold > 0 || u_mon_if.rd_inflight != '0) @(negedge clk);
   wait_cycles(4 * NUM_CH * NUM_RANKS * LANES * LOOPS);
-  if (pending_steps() != 0) fail("steps still pending in a gap");
+  if (pending_steps() != 0) fail("steps still pending in a read gap with writes running");
   if (u_trk_if.rd_req) fail("read request with no gap timeout");
   drain("step gap");
-  if (got_err_clamp == 0) fail("no clamped step");
 endtask
 
 task automatic test_step_window();
@@ -489,7 +740,7 @@ task automatic overdue_steps();
   if (!u_trk_if.rd_req) fail("no rd_req");
 endtask
 
-// a read-step window cut before its steps land: no done afterwards, and a new request
+// a step window cut before its steps land: no done afterwards, and a new request
 task automatic test_step_cut();
   overdue_steps();
   ready_pct = 0;
@@ -569,88 +820,90 @@ task automatic test_vote_owner();
 endtask
 
 task automatic test_mc_reset();
-  // votes pending and a rank asleep when the controller is reset in mid-round
+  // votes and write offsets pending and a rank asleep when the controller is reset in mid-round
   u_cfg_if.cfg.osc_en         = 1'b1;
   u_cfg_if.cfg.rd_en          = 1'b1;
   u_cfg_if.cfg.gate_en        = 1'b1;
   u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
   u_cfg_if.cfg.gap_timeout    = GAP_TIMEOUT_W'(30);
+  base_all(1000);
+  all_counts(960);
+  wr_hold = 100000;
+  run_round(ALL_RANKS, 1'b0);
   mc_command(0, CMD_SRE, 2'b01);
   busy_hold = 100000;
   votes_on  = 1'b1;
-  wait_cycles(40);
+  wait_cycles(20);
   votes_on = 1'b0;
-  still_dies();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) die_count[c][r][l] = 950;
-  round_start(awake_ranks(), 1'b0);
+  if (pending_offsets() == 0) fail("no write offset pending");
+  all_counts(950);
+  round_start(awake_ranks(), 1'b0, 1'b0);
   round_reads(awake_ranks(), 1'b0);
   mc_rst_n = 1'b0;
   wait_cycles(2);
   if (u_trk_if.sr != '0) fail("ranks asleep in controller reset");
   if (u_trk_if.rd_req || u_trk_if.osc_req) fail("request in controller reset");
-  if (pending_steps() != 0) fail("reference steps left in reset");
+  if (pending_steps() != 0 || pending_offsets() != 0) fail("reference items left in reset");
   wait_cycles(3);
   mc_rst_n = 1'b1;
   u_trk_if.osc_abort = 1'b1;
   @(negedge clk);
   u_trk_if.osc_abort = 1'b0;
   wait_cycles(30);
-  expect_equal("round writes after abort", got_round_writes, 0);
   if (u_trk_if.osc_done) fail("osc_done after abort");
-
-  // a round the sequencer ends normally after a controller reset writes nothing
+  wr_hold   = 0;
   busy_hold = 0;
+
+  // a round the sequencer ends normally after a controller reset computes nothing
   round_start(ALL_RANKS, 1'b0);
   round_reads(ALL_RANKS, 1'b0);
   mc_rst_n = 1'b0;
   @(negedge clk);
   mc_rst_n = 1'b1;
   round_finish(ALL_RANKS, 1'b0, 1'b1);
-  expect_equal("round writes after reset", got_round_writes, 0);
+  drain("dropped round");
 
   // a round that starts in the first cycle after the reset
   mc_rst_n = 1'b0;
   wait_cycles(2);
   mc_rst_n = 1'b1;
   run_round(ALL_RANKS, 1'b0);
-  expect_equal("round writes", got_round_writes, 8);
   drain("controller reset");
+  expect_equal("delay", int'(u_drift_if.d[1][1][1]), 8084);
 endtask
 
+// the unit's reset drops control state and pending work and keeps the drift state
 task automatic test_unit_reset();
-  still_dies();
-  for (int c = 0; c < NUM_CH; c++)
-    for (int r = 0; r < NUM_RANKS; r++)
-      for (int l = 0; l < LANES; l++) die_count[c][r][l] = 960;
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][PS_W-1:0] delay;
+  base_all(1000);
+  all_counts(960);
   u_cfg_if.cfg.rd_en          = 1'b1;
   u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
-  votes_on  = 1'b1;
-  busy_hold = 100000;
+  recenter_pct = 20;
+  votes_on     = 1'b1;
+  wr_hold      = 100000;
+  busy_hold    = 100000;
+  run_round(ALL_RANKS, 1'b0);
+  wait_cycles(40);
+  if (pending_offsets() == 0) fail("no write offset pending");
 
-  // writes held by the store when the reset comes
-  ready_pct = 0;
-  round_start(ALL_RANKS, 1'b0);
+  // a reset in the middle of a round's reads
+  round_start(ALL_RANKS, 1'b0, 1'b0);
   round_reads(ALL_RANKS, 1'b0);
-  u_trk_if.osc_end = 1'b1;
-  @(negedge clk);
-  u_trk_if.osc_end = 1'b0;
-  wait_cycles(6);
-  if (!u_code_if.valid) fail("no round write waiting");
+  recenter_pct = 0;
+  wait_cycles(4);
+  delay = u_drift_if.d;
   rst_n = 1'b0;
   wait_cycles(3);
   exp_count_stat = '0;
-  ready_pct = 100;
+  wr_hold   = 0;
   busy_hold = 0;
-  rst_n = 1'b1;
+  rst_n     = 1'b1;
+  if (u_drift_if.d != delay) fail("delay lost in the unit's reset");
 
   // a round and votes in the first cycle after the reset
-  round_start(ALL_RANKS, 1'b0);
-  if (got_round_writes != 0) fail("round write after the unit reset");
-  round_reads(ALL_RANKS, 1'b0);
-  round_finish(ALL_RANKS, 1'b0, 1'b0);
-  expect_equal("round writes", got_round_writes, 8);
+  all_counts(950);
+  run_round(ALL_RANKS, 1'b0);
   drain("unit reset");
 endtask
 
@@ -764,11 +1017,12 @@ task automatic test_requests();
   check_results("requests");
 endtask
 
-// the sequencer's part in random order, with traffic and votes running
+// the sequencer's part in random order, with traffic, votes, moves and frequency changes running
 task automatic test_random();
   int cycles;
   int rounds;
   int windows;
+  int changes;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
   u_cfg_if.cfg.osc_en          = 1'b1;
   u_cfg_if.cfg.rd_en           = 1'b1;
@@ -778,45 +1032,34 @@ task automatic test_random();
   u_cfg_if.cfg.gate_threshold  = VOTE_W'($urandom_range(1, 6));
   u_cfg_if.cfg.gap_timeout     = GAP_TIMEOUT_W'($urandom_range(20, 200));
   u_cfg_if.cfg.sp[0].osc_interval = INTERVAL_W'($urandom_range(1, 4));
-  for (int c = 0; c < NUM_CH; c++) begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int l = 0; l < LANES; l++) begin
-        store_q[c][r].osc_applied[l] = APPLIED_W'($urandom_range(0, 100) - 50);
-        ref_q[c][r].osc_applied[l]   = store_q[c][r].osc_applied[l];
-      end
-    end
-  end
-  traffic_on = 1'b1;
-  votes_on   = 1'b1;
-  read_pct   = $urandom_range(10, 60);
-  ready_pct  = $urandom_range(30, 100);
-  rounds     = 0;
-  windows    = 0;
+  all_counts(1000);
+  run_round(ALL_RANKS, 1'b1);
+  traffic_on   = 1'b1;
+  votes_on     = 1'b1;
+  recenter_pct = $urandom_range(0, 5);
+  read_pct     = $urandom_range(10, 50);
+  write_pct    = $urandom_range(10, 40);
+  ready_pct    = $urandom_range(30, 100);
+  rounds       = 0;
+  windows      = 0;
+  changes      = 0;
   while (cycle < cycles) begin
     if (u_trk_if.osc_req && $urandom_range(3) == 0) begin
-      u_cfg_if.cfg.osc_limit     = DELTA_W'($urandom_range(0, 600));
-      u_cfg_if.cfg.osc_threshold = DELTA_W'($urandom_range(0, 12));
+      u_cfg_if.cfg.osc_limit     = DELTA_W'($urandom_range(0, 40));
+      u_cfg_if.cfg.osc_threshold = DELTA_W'($urandom_range(0, 3));
       for (int c = 0; c < NUM_CH; c++) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
           for (int l = 0; l < LANES; l++) begin
-            case ($urandom_range(9))
+            case ($urandom_range(19))
               0: die_count[c][r][l] = 0;
               1: die_count[c][r][l] = 16'hffff;
-              default: begin
-                die_count[c][r][l] = int'(ref_q[c][r].base[l]) + int'($urandom_range(0, 120)) - 60;
-                if (die_count[c][r][l] < 0) die_count[c][r][l] = 0;
-                if (die_count[c][r][l] > 65535) die_count[c][r][l] = 65535;
-              end
+              2: die_count[c][r][l] = $urandom_range(600, 1400);
+              default: die_count[c][r][l] = 1000 + int'($urandom_range(0, 80)) - 40;
             endcase
-            if ($urandom_range(9) == 0) begin
-              store_q[c][r].k[l] = '0;
-              ref_q[c][r].k[l]   = '0;
-            end
           end
         end
       end
       run_round(awake_ranks(), $urandom_range(19) == 0);
-      check_codes("random round");
       rounds++;
     end else if (u_trk_if.rd_req && $urandom_range(3) == 0) begin
       run_window();
@@ -826,7 +1069,7 @@ task automatic test_random();
         0: mc_command($urandom_range(NUM_CH - 1), CMD_SRE, NUM_RANKS'($urandom_range(1, 3)));
         1: mc_command($urandom_range(NUM_CH - 1), CMD_SRX, NUM_RANKS'($urandom_range(1, 3)));
         2: busy_hold = $urandom_range(50, 400);
-        3: read_pct = $urandom_range(5, 80);
+        3: read_pct = $urandom_range(5, 60);
         4: late_pct = $urandom_range(20, 80);
         5: begin
           u_cfg_if.osc_now = 1'b1;
@@ -835,55 +1078,77 @@ task automatic test_random();
         end
         6: u_cfg_if.cfg.vote_threshold = VOTE_W'($urandom_range(0, 6));
         7: u_cfg_if.cfg.gate_en = !u_cfg_if.cfg.gate_en;
-        10: if ($urandom_range(4) == 0) active_sp = SP_W'($urandom_range(0, NUM_SP - 1));
-        9: if ($urandom_range(4) == 0) begin
-          u_cfg_if.cfg.osc_en = 1'b0;
-          wait_cycles($urandom_range(1, 40));
-          u_cfg_if.cfg.osc_en = 1'b1;
-        end
         8: if ($urandom_range(9) == 0) begin
           mc_rst_n = 1'b0;
           wait_cycles($urandom_range(1, 4));
           mc_rst_n = 1'b1;
         end
+        9: if ($urandom_range(4) == 0) begin
+          u_cfg_if.cfg.osc_en = 1'b0;
+          wait_cycles($urandom_range(1, 40));
+          u_cfg_if.cfg.osc_en = 1'b1;
+        end
+        10: if ($urandom_range(2) == 0) begin
+          u_trk_if.fc_busy = 1'b1;
+          wait_cycles($urandom_range(5, 60));
+          active_sp = SP_W'($urandom_range(0, NUM_SP - 1));
+          wait_cycles($urandom_range(1, 60));
+          u_trk_if.fc_busy  = 1'b0;
+          u_trk_if.switched = 1'b1;
+          @(negedge clk);
+          u_trk_if.switched = 1'b0;
+          changes++;
+        end
+        11: wr_hold = $urandom_range(20, 300);
+        12: write_pct = $urandom_range(5, 60);
         default: @(negedge clk);
       endcase
     end
   end
   drain("random");
-  $display("random: %0d rounds, %0d windows, %0d steps applied", rounds, windows, steps_applied);
+  $display("random: %0d rounds, %0d windows, %0d changes, %0d steps and %0d offsets applied", rounds, windows,
+           changes, steps_applied, offsets_applied);
   if (rounds < 5 || steps_applied < 50) fail("too little activity");
 endtask
 
 task automatic run_test(input string name);
   start();
   case (name)
-    "trk_osc_count":    test_osc_count();
-    "trk_osc_limit":    test_osc_limit();
-    "trk_osc_below":    test_osc_below();
-    "trk_osc_k_zero":   test_osc_k_zero();
-    "trk_osc_x16":      test_osc_x16();
-    "trk_osc_byte":     test_osc_byte();
-    "trk_osc_two_dies": test_osc_two_dies();
-    "trk_osc_base":     test_osc_base();
-    "trk_osc_clamp":    test_osc_clamp();
-    "trk_osc_abort":    test_osc_abort();
-    "trk_osc_steady":   test_osc_steady();
-    "trk_sr_round":     test_sr_round();
-    "trk_sr_skip":      test_sr_skip();
-    "trk_votes":        test_votes();
+    "trk_osc_count":     test_osc_count();
+    "trk_osc_limit":     test_osc_limit();
+    "trk_osc_below":     test_osc_below();
+    "trk_osc_d0_zero":   test_osc_d0_zero();
+    "trk_osc_x16":       test_osc_x16();
+    "trk_osc_byte":      test_osc_byte();
+    "trk_osc_two_dies":  test_osc_two_dies();
+    "trk_osc_base":      test_osc_base();
+    "trk_osc_clamp":     test_osc_clamp();
+    "trk_osc_abort":     test_osc_abort();
+    "trk_osc_steady":    test_osc_steady();
+    "trk_osc_confirm":   test_osc_confirm();
+    "trk_osc_first":     test_osc_first();
+    "trk_div":           test_div();
+    "trk_wr_gap":        test_wr_gap();
+    "trk_wr_window":     test_wr_window();
+    "trk_fc_busy":       test_fc_busy();
+    "trk_step_clamp":    test_step_clamp();
+    "trk_moves":         test_moves();
+    "trk_rank_reset":    test_rank_reset();
+    "trk_sr_round":      test_sr_round();
+    "trk_sr_skip":       test_sr_skip();
+    "trk_votes":         test_votes();
     "trk_vote_saturate": test_vote_saturate();
-    "trk_sp_change":    test_sp_change();
-    "trk_step_gap":     test_step_gap();
-    "trk_step_window":  test_step_window();
-    "trk_step_cut":     test_step_cut();
+    "trk_sp_change":     test_sp_change();
+    "trk_step_gap":      test_step_gap();
+    "trk_step_window":   test_step_window();
+    "trk_step_cut":      test_step_cut();
     "trk_step_withdraw": test_step_withdraw();
-    "trk_vote_owner":   test_vote_owner();
-    "trk_mc_reset":     test_mc_reset();
-    "trk_unit_reset":   test_unit_reset();
-    "trk_interval":     test_interval();
-    "trk_requests":     test_requests();
-    "trk_random":       test_random();
+    "trk_vote_owner":    test_vote_owner();
+    "trk_mc_reset":      test_mc_reset();
+    "trk_unit_reset":    test_unit_reset();
+    "trk_interval":      test_interval();
+    "trk_requests":      test_requests();
+    "trk_random":        test_random();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
