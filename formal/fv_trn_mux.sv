@@ -4,6 +4,7 @@ module fv_trn_mux
 (
   input logic                                 clk,
   input logic                                 rst_in,
+  input logic                                 mc_rst_in,
 
   // controller side, free
   input logic [NUM_CH-1:0]                    mc_cmd_valid,
@@ -43,17 +44,22 @@ module fv_trn_mux
   input logic                                 take
 );
 
-  localparam int REF_W = LAT_W + 1;
+  // a short queue keeps the proof small
+  localparam int DEPTH = 4;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int FILL_W = $clog2(DEPTH + 1);
 
-  // reset in the first cycle and at any later one
+  // both resets in the first cycle and either at any later one
   logic past_valid = 1'b0;
   logic rst_n;
+  logic mc_rst_n;
 
   always_ff @(posedge clk) begin
     past_valid <= 1'b1;
   end
 
-  assign rst_n = past_valid && !rst_in;
+  assign rst_n    = past_valid && !rst_in;
+  assign mc_rst_n = past_valid && !mc_rst_in;
 
   logic [NUM_CH-1:0]                 mc_rddata_valid;
   logic [NUM_CH-1:0][AXI_DATA_W-1:0] mc_rddata;
@@ -71,6 +77,8 @@ module fv_trn_mux
   logic [NUM_CH-1:0][AXI_STRB_W-1:0] phy_wrdata_mask;
   logic [NUM_CH-1:0]                 phy_rddata_en;
   logic [NUM_CH-1:0]                 beat_valid;
+  logic [NUM_CH-1:0]                 rd_cmd;
+  logic [NUM_CH-1:0]                 wr_cmd;
 
   fly_trn_own_if u_own ();
   fly_trn_bus_if u_bus [NUM_CH] ();
@@ -94,11 +102,16 @@ module fv_trn_mux
     assign u_bus[c].wrdata_mask = unit_wrdata_mask[c];
     assign u_bus[c].rddata_en   = unit_rddata_en[c];
     assign beat_valid[c]        = u_rd[c].beat_valid;
+    assign rd_cmd[c]            = u_mon.rd_cmd[c];
+    assign wr_cmd[c]            = u_mon.wr_cmd[c];
   end
 
-  fly_trn_mux u_mux (
+  fly_trn_mux #(
+    .QUEUE_DEPTH(DEPTH)
+  ) u_mux (
     .clk             (clk),
     .rst_n           (rst_n),
+    .mc_rst_n        (mc_rst_n),
     .mc_cmd_valid    (mc_cmd_valid),
     .mc_cmd          (mc_cmd),
     .mc_cs           (mc_cs),
@@ -137,54 +150,76 @@ module fv_trn_mux
     .mon             (u_mon.mux)
   );
 
-  // reference counts of outstanding beats, one per side, the unit's served first
-  logic [NUM_CH-1:0][REF_W-1:0] unit_ref_q;
-  logic [NUM_CH-1:0][REF_W-1:0] mc_ref_q;
-  logic                         rest_ref;
+  // reference owner queue: a ring with pointers, emptied by the controller's reset
+  logic [NUM_CH-1:0][DEPTH-1:0]  ring_q;
+  logic [NUM_CH-1:0][PTR_W-1:0]  head_q;
+  logic [NUM_CH-1:0][PTR_W-1:0]  tail_q;
+  logic [NUM_CH-1:0][FILL_W-1:0] fill_q;
+  logic [NUM_CH-1:0][FILL_W-1:0] unit_fill_q;
+  logic [NUM_CH-1:0]             push;
+  logic [NUM_CH-1:0]             pop;
+  logic [NUM_CH-1:0]             head_unit;
+  logic                          mc_rest_ref;
+  logic                          unit_rest_ref;
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (!rst_n) begin
-        unit_ref_q[c] <= '0;
-        mc_ref_q[c]   <= '0;
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ring
+    assign push[c]      = mc_rddata_en[c] || unit_rddata_en[c];
+    assign pop[c]       = phy_rddata_valid[c] && (fill_q[c] != '0);
+    assign head_unit[c] = (fill_q[c] != '0) && ring_q[c][head_q[c]];
+
+    always_ff @(posedge clk) begin
+      if (!mc_rst_n) begin
+        ring_q[c]      <= '0;
+        head_q[c]      <= '0;
+        tail_q[c]      <= '0;
+        fill_q[c]      <= '0;
+        unit_fill_q[c] <= '0;
       end else begin
-        unit_ref_q[c] <= unit_ref_q[c] + REF_W'(unit_rddata_en[c])
-            - REF_W'(phy_rddata_valid[c] && (unit_ref_q[c] != '0));
-        mc_ref_q[c] <= mc_ref_q[c] + REF_W'(mc_rddata_en[c])
-            - REF_W'(phy_rddata_valid[c] && (unit_ref_q[c] == '0) && (mc_ref_q[c] != '0));
+        if (push[c]) begin
+          ring_q[c][tail_q[c]] <= unit_rddata_en[c];
+          tail_q[c]            <= tail_q[c] + 1'b1;
+        end
+        if (pop[c]) begin
+          head_q[c] <= head_q[c] + 1'b1;
+        end
+        fill_q[c]      <= fill_q[c] + FILL_W'(push[c]) - FILL_W'(pop[c]);
+        unit_fill_q[c] <= unit_fill_q[c] + FILL_W'(push[c] && unit_rddata_en[c])
+            - FILL_W'(pop[c] && head_unit[c]);
       end
     end
   end
 
   always_comb begin
-    rest_ref = 1'b1;
+    mc_rest_ref   = 1'b1;
+    unit_rest_ref = 1'b1;
     for (int c = 0; c < NUM_CH; c++) begin
-      rest_ref = rest_ref && (unit_ref_q[c] == '0) && (mc_ref_q[c] == '0)
-          && !unit_wrdata_en[c] && !mc_wrdata_en[c];
+      mc_rest_ref   = mc_rest_ref && (fill_q[c] == unit_fill_q[c]) && !mc_wrdata_en[c] && !mc_rddata_en[c];
+      unit_rest_ref = unit_rest_ref && (unit_fill_q[c] == '0) && !unit_wrdata_en[c];
     end
   end
 
-  // no count wraps: a read enable every cycle for longer than the widest latency is not a real load
+  // legal use: no more enables outstanding than the queue holds
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      assume (unit_ref_q[c] != '1);
-      assume (mc_ref_q[c] != '1);
+      assume (!(push[c] && !pop[c] && (fill_q[c] == FILL_W'(DEPTH))));
     end
   end
 
-  logic owner;
-  logic past_owner_q;
-  logic past_take_q;
-  logic past_rest_q;
-  logic past_rst_n_q;
+  logic              owner;
+  logic              past_owner_q;
+  logic              past_take_q;
+  logic              past_rest_q;
+  logic              past_rst_n_q;
+  logic [NUM_CH-1:0] past_beat_q;
 
   assign owner = u_own.owner;
 
   always_ff @(posedge clk) begin
     past_owner_q <= owner;
     past_take_q  <= take;
-    past_rest_q  <= rest_ref;
+    past_rest_q  <= mc_rest_ref && unit_rest_ref;
     past_rst_n_q <= rst_n;
+    past_beat_q  <= beat_valid;
   end
 
   always_comb begin
@@ -204,14 +239,23 @@ module fv_trn_mux
                                   mc_op[c]});
         end
 
-        // the counts behind the rest flags
-        assert (u_mux.unit_beats_q[c] == unit_ref_q[c]);
-        assert (u_mux.mc_beats_q[c] == mc_ref_q[c]);
+        // returning beats go to the owner at the head of the queue, and to the controller when it is
+        // empty
+        assert (beat_valid[c] == (phy_rddata_valid[c] && head_unit[c]));
+        assert (mc_rddata_valid[c] == (phy_rddata_valid[c] && !head_unit[c]));
 
-        // returning beats go to the side that asked first
-        assert (beat_valid[c] == (phy_rddata_valid[c] && (unit_ref_q[c] != '0)));
-        assert (mc_rddata_valid[c] == (phy_rddata_valid[c] && (unit_ref_q[c] == '0)));
+        // write and read commands as seen on the phy side
+        assert (rd_cmd[c] == (phy_cmd_valid[c] && (phy_prim[c] == 3'd0)
+            && ((phy_cmd[c] == CMD_RD) || (phy_cmd[c] == CMD_MRR)
+            || ((phy_cmd[c] == CMD_MPC) && ((phy_op[c] == MPC_RD_FIFO) || (phy_op[c] == MPC_RD_DQCAL))))));
+        assert (wr_cmd[c] == (phy_cmd_valid[c] && (phy_prim[c] == 3'd0)
+            && ((phy_cmd[c] == CMD_WR) || (phy_cmd[c] == CMD_MWR)
+            || ((phy_cmd[c] == CMD_MPC) && (phy_op[c] == MPC_WR_FIFO)))));
       end
+
+      // the rest flags that the sequencer waits for
+      assert (u_own.mc_rest == mc_rest_ref);
+      assert (u_own.unit_rest == unit_rest_ref);
 
       // the owner moves to the unit only on take with both sides at rest, and back only when take is
       // low or at reset
@@ -222,10 +266,13 @@ module fv_trn_mux
         assert (!past_take_q || !past_rst_n_q);
       end
 
-      // the unit takes the bus, and a withdrawn window leaves its beats to come back to it
+      // the unit takes the bus, a withdrawn window leaves its beats to come back to it, a beat of the
+      // unit comes back after its reset, and a controller beat follows one of the unit
       cover (!past_owner_q && owner);
-      cover (!owner && past_owner_q && (unit_ref_q[0] != '0));
-      cover (!owner && beat_valid[0] && mc_rddata_en[0] && (mc_ref_q[0] != '0));
+      cover (!owner && past_owner_q && (unit_fill_q[0] != '0));
+      cover (!owner && beat_valid[0] && mc_rddata_en[0] && (fill_q[0] != unit_fill_q[0]));
+      cover (beat_valid[0] && !past_rst_n_q && mc_rst_n);
+      cover (mc_rddata_valid[0] && past_beat_q[0]);
     end
   end
 

@@ -1,9 +1,12 @@
 module fly_trn_mux
   import fly_pkg::*;
   import fly_trn_pkg::*;
-(
+#(
+  parameter int QUEUE_DEPTH = 32
+) (
   input  logic                                 clk,
   input  logic                                 rst_n,
+  input  logic                                 mc_rst_n,
 
   input  logic [NUM_CH-1:0]                    mc_cmd_valid,
   input  logic [NUM_CH-1:0][3:0]               mc_cmd,
@@ -45,17 +48,30 @@ module fly_trn_mux
   fly_trn_mon_if.mux                           mon
 );
 
-  // outstanding read beats, counted against rddata_en cycles
-  localparam int BEAT_CNT_W = LAT_W + 1;
-  localparam int BURST_BEATS = 2;
+  localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int OWED_W = LAT_W + 1;
+  localparam int BURST_CYCLES = 2;
 
-  logic                                 owner_q;
-  logic [NUM_CH-1:0][BEAT_CNT_W-1:0]    unit_beats_q;
-  logic [NUM_CH-1:0][BEAT_CNT_W-1:0]    mc_beats_q;
-  logic [NUM_CH-1:0][BEAT_CNT_W-1:0]    phy_beats_q;
+  // owner queue: bit 1 for a beat of the unit, head at bit 0, zero past the count
+  logic [NUM_CH-1:0][QUEUE_DEPTH-1:0]   queue_q;
+  logic [NUM_CH-1:0][QUEUE_DEPTH-1:0]   queue_next;
+  logic [NUM_CH-1:0][QUEUE_CNT_W-1:0]   queue_count_q;
+  logic [NUM_CH-1:0][QUEUE_CNT_W-1:0]   unit_count_q;
+  logic [NUM_CH-1:0][QUEUE_CNT_W-1:0]   push_slot;
+  logic [NUM_CH-1:0]                    push;
+  logic [NUM_CH-1:0]                    pop;
   logic [NUM_CH-1:0]                    unit_beat;
   logic [NUM_CH-1:0]                    mc_beat;
+
+  // enables owed to the bursts on the phy side
+  logic [NUM_CH-1:0][OWED_W-1:0]        mc_rd_owed_q;
+  logic [NUM_CH-1:0][OWED_W-1:0]        unit_rd_owed_q;
+  logic [NUM_CH-1:0][OWED_W-1:0]        mc_wr_owed_q;
+  logic [NUM_CH-1:0][OWED_W-1:0]        unit_wr_owed_q;
   logic [NUM_CH-1:0]                    rd_type;
+  logic [NUM_CH-1:0]                    wr_type;
+
+  logic                                 owner_q;
   logic [NUM_CH-1:0]                    unit_cmd_valid;
   prim_e [NUM_CH-1:0]                   unit_prim;
   phy_cmd_t [NUM_CH-1:0]                unit_group;
@@ -63,8 +79,16 @@ module fly_trn_mux
   phy_cmd_t [NUM_CH-1:0]                phy_group;
   logic [NUM_CH-1:0]                    unit_rddata_en;
   logic [NUM_CH-1:0]                    unit_wrdata_en;
+  logic [NUM_CH-1:0][AXI_DATA_W-1:0]    unit_wrdata;
+  logic [NUM_CH-1:0][AXI_STRB_W-1:0]    unit_wrdata_mask;
   logic                                 mc_rest;
   logic                                 unit_rest;
+
+  function automatic logic [OWED_W-1:0] owed_next(logic [OWED_W-1:0] owed, logic add, logic pay);
+    logic [OWED_W-1:0] sum;
+    sum = owed + (add ? OWED_W'(BURST_CYCLES) : '0);
+    return (pay && (sum != '0)) ? sum - 1'b1 : sum;
+  endfunction
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
 
@@ -102,17 +126,19 @@ module fly_trn_mux
     assign phy_op[c]        = phy_group[c].op;
 
     // write data: the unit wins its own wrdata_en cycles, whoever owns the commands
-    assign unit_wrdata_en[c]  = bus[c].wrdata_en;
-    assign phy_wrdata_en[c]   = mc_wrdata_en[c] || unit_wrdata_en[c];
-    assign phy_wrdata[c]      = unit_wrdata_en[c] ? bus[c].wrdata : mc_wrdata[c];
-    assign phy_wrdata_mask[c] = unit_wrdata_en[c] ? bus[c].wrdata_mask : mc_wrdata_mask[c];
+    assign unit_wrdata_en[c]   = bus[c].wrdata_en;
+    assign unit_wrdata[c]      = bus[c].wrdata;
+    assign unit_wrdata_mask[c] = bus[c].wrdata_mask;
+    assign phy_wrdata_en[c]    = mc_wrdata_en[c] || unit_wrdata_en[c];
+    assign phy_wrdata[c]       = unit_wrdata_en[c] ? unit_wrdata[c] : mc_wrdata[c];
+    assign phy_wrdata_mask[c]  = unit_wrdata_en[c] ? unit_wrdata_mask[c] : mc_wrdata_mask[c];
 
     // read enables and returning beats
     assign unit_rddata_en[c] = bus[c].rddata_en;
     assign phy_rddata_en[c]  = mc_rddata_en[c] || unit_rddata_en[c];
 
-    assign unit_beat[c]       = phy_rddata_valid[c] && (unit_beats_q[c] != '0);
-    assign mc_beat[c]         = phy_rddata_valid[c] && (unit_beats_q[c] == '0);
+    assign unit_beat[c]       = phy_rddata_valid[c] && queue_q[c][0];
+    assign mc_beat[c]         = phy_rddata_valid[c] && !queue_q[c][0];
     assign mc_rddata_valid[c] = mc_beat[c];
     assign mc_rddata[c]       = phy_rddata[c];
 
@@ -122,44 +148,69 @@ module fly_trn_mux
     assign rd[c].sample_valid = phy_sample_valid[c];
     assign rd[c].sample       = phy_sample[c];
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        unit_beats_q[c] <= '0;
-      end else if (unit_rddata_en[c] && !unit_beat[c]) begin
-        unit_beats_q[c] <= unit_beats_q[c] + 1'b1;
-      end else if (!unit_rddata_en[c] && unit_beat[c]) begin
-        unit_beats_q[c] <= unit_beats_q[c] - 1'b1;
+    // owner queue
+    assign pop[c]       = phy_rddata_valid[c] && (queue_count_q[c] != '0);
+    assign push[c]      = phy_rddata_en[c] && (pop[c] || (queue_count_q[c] != QUEUE_CNT_W'(QUEUE_DEPTH)));
+    assign push_slot[c] = pop[c] ? queue_count_q[c] - 1'b1 : queue_count_q[c];
+
+    always_comb begin
+      queue_next[c] = pop[c] ? (queue_q[c] >> 1) : queue_q[c];
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (push[c] && (push_slot[c] == QUEUE_CNT_W'(i))) begin
+          queue_next[c][i] = unit_rddata_en[c];
+        end
       end
     end
 
+    // the controller's reset alone clears the queue, because beats of the unit's reads still return
+    // after the unit's reset and must not reach the controller
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        mc_beats_q[c] <= '0;
-      end else if (mc_rddata_en[c] && !(mc_beat[c] && (mc_beats_q[c] != '0))) begin
-        mc_beats_q[c] <= mc_beats_q[c] + 1'b1;
-      end else if (!mc_rddata_en[c] && mc_beat[c] && (mc_beats_q[c] != '0)) begin
-        mc_beats_q[c] <= mc_beats_q[c] - 1'b1;
+      if (!mc_rst_n) begin
+        queue_q[c]       <= '0;
+        queue_count_q[c] <= '0;
+        unit_count_q[c]  <= '0;
+      end else begin
+        queue_q[c]       <= queue_next[c];
+        queue_count_q[c] <= queue_count_q[c] + QUEUE_CNT_W'(push[c]) - QUEUE_CNT_W'(pop[c]);
+        unit_count_q[c]  <= unit_count_q[c] + QUEUE_CNT_W'(push[c] && unit_rddata_en[c])
+            - QUEUE_CNT_W'(pop[c] && queue_q[c][0]);
       end
     end
 
-    // read bursts in flight on the phy side, from either owner
+    // read and write bursts on the phy side
     assign rd_type[c] = phy_cmd_valid[c] && (phy_prim[c] == PRIM_NONE)
         && ((phy_cmd[c] == CMD_RD) || (phy_cmd[c] == CMD_MRR)
         || ((phy_cmd[c] == CMD_MPC) && ((phy_op[c] == MPC_RD_FIFO) || (phy_op[c] == MPC_RD_DQCAL))));
+    assign wr_type[c] = phy_cmd_valid[c] && (phy_prim[c] == PRIM_NONE)
+        && ((phy_cmd[c] == CMD_WR) || (phy_cmd[c] == CMD_MWR)
+        || ((phy_cmd[c] == CMD_MPC) && (phy_op[c] == MPC_WR_FIFO)));
+
+    // enables still owed, kept apart by owner so that each side's reset cancels only its own
+    always_ff @(posedge clk) begin
+      if (!mc_rst_n) begin
+        mc_rd_owed_q[c] <= '0;
+        mc_wr_owed_q[c] <= '0;
+      end else begin
+        mc_rd_owed_q[c] <= owed_next(mc_rd_owed_q[c], rd_type[c] && !owner_q, mc_rddata_en[c]);
+        mc_wr_owed_q[c] <= owed_next(mc_wr_owed_q[c], wr_type[c] && !owner_q, mc_wrdata_en[c]);
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        phy_beats_q[c] <= '0;
-      end else if (rd_type[c]) begin
-        phy_beats_q[c] <= phy_beats_q[c] + BEAT_CNT_W'(BURST_BEATS)
-            - BEAT_CNT_W'(phy_rddata_valid[c] && (phy_beats_q[c] != '0));
-      end else if (phy_rddata_valid[c] && (phy_beats_q[c] != '0)) begin
-        phy_beats_q[c] <= phy_beats_q[c] - 1'b1;
+        unit_rd_owed_q[c] <= '0;
+        unit_wr_owed_q[c] <= '0;
+      end else begin
+        unit_rd_owed_q[c] <= owed_next(unit_rd_owed_q[c], rd_type[c] && owner_q, unit_rddata_en[c]);
+        unit_wr_owed_q[c] <= owed_next(unit_wr_owed_q[c], wr_type[c] && owner_q, unit_wrdata_en[c]);
       end
     end
 
     assign mon.rd_cmd[c]      = rd_type[c];
-    assign mon.rd_inflight[c] = (phy_beats_q[c] != '0);
+    assign mon.rd_inflight[c] = (queue_count_q[c] != '0) || (mc_rd_owed_q[c] != '0)
+        || (unit_rd_owed_q[c] != '0);
+    assign mon.wr_cmd[c]      = wr_type[c];
+    assign mon.wr_inflight[c] = (mc_wr_owed_q[c] != '0) || (unit_wr_owed_q[c] != '0);
   end
 
   // controller commands as they arrive, whoever owns the bus
@@ -174,8 +225,8 @@ module fly_trn_mux
     mc_rest   = (mc_wrdata_en == '0) && (mc_rddata_en == '0);
     unit_rest = (unit_wrdata_en == '0);
     for (int c = 0; c < NUM_CH; c++) begin
-      mc_rest   = mc_rest && (mc_beats_q[c] == '0);
-      unit_rest = unit_rest && (unit_beats_q[c] == '0);
+      mc_rest   = mc_rest && (queue_count_q[c] == unit_count_q[c]);
+      unit_rest = unit_rest && (unit_count_q[c] == '0);
     end
   end
 
