@@ -56,9 +56,9 @@ module fly_trn_regs
 
   localparam logic [APB_DATA_W-1:0] TRN_ID = 32'h464c_5401;
 
-  // plain read-write words: the global words, then three per sweep and five per set point
+  // plain read-write words: the global words, then three per sweep and seven per set point
   localparam int SWEEP_WORDS = 3;
-  localparam int SP_WORDS = 5;
+  localparam int SP_WORDS = 7;
   localparam int R_TRAIN = 0;
   localparam int R_DEV = 1;
   localparam int R_TRK_CTRL = 2;
@@ -85,6 +85,8 @@ module fly_trn_regs
   localparam int W_GAP1 = 2;
   localparam int W_GUARD = 3;
   localparam int W_OSC = 4;
+  localparam int W_OSC_PS = 5;
+  localparam int W_SCALE = 6;
 
   // interrupt status layout
   localparam int EV_LSB = 16;
@@ -126,7 +128,11 @@ module fly_trn_regs
   function automatic logic [APB_DATA_W-1:0] rw_mask(int index);
     logic [APB_DATA_W-1:0] mask;
     if (index >= R_SP) begin
-      mask = ((index - R_SP) % SP_WORDS == W_OSC) ? 32'h0001_ffff : 32'hffff_ffff;
+      unique case ((index - R_SP) % SP_WORDS)
+        W_OSC:    mask = 32'h0001_ffff;
+        W_OSC_PS: mask = 32'h00ff_ffff;
+        default:  mask = 32'hffff_ffff;
+      endcase
     end else if (index >= R_SWEEP) begin
       unique case ((index - R_SWEEP) % SWEEP_WORDS)
         W_CODE:  mask = 32'h0fff_ffff;
@@ -157,11 +163,14 @@ module fly_trn_regs
     if (index >= R_SP) begin
       sp = (index - R_SP) / SP_WORDS;
       unique case ((index - R_SP) % SP_WORDS)
-        W_LAT:   value = (sp == 0) ? 32'h3f04_0805 : (sp == 1) ? 32'h1b03_0403 : 32'h0902_0202;
-        W_GAP0:  value = (sp == 0) ? 32'h1005_0405 : (sp == 1) ? 32'h0803_0203 : 32'h0402_0102;
-        W_GAP1:  value = (sp == 0) ? 32'h1610_8686 : (sp == 1) ? 32'h0b08_4343 : 32'h0604_2222;
-        W_GUARD: value = (sp == 0) ? 32'h0200_00a8 : (sp == 1) ? 32'h0100_0054 : 32'h0080_002b;
-        default: value = (sp == 0) ? 32'h0000_0000 : 32'h0001_0000;
+        W_LAT:    value = (sp == 0) ? 32'h3f04_0805 : (sp == 1) ? 32'h1b03_0403 : 32'h0902_0202;
+        W_GAP0:   value = (sp == 0) ? 32'h1005_0405 : (sp == 1) ? 32'h0803_0203 : 32'h0402_0102;
+        W_GAP1:   value = (sp == 0) ? 32'h1610_8686 : (sp == 1) ? 32'h0b08_4343 : 32'h0604_2222;
+        W_GUARD:  value = (sp == 0) ? 32'h0200_00a8 : (sp == 1) ? 32'h0100_0054 : 32'h0080_002b;
+        W_OSC:    value = (sp == 0) ? 32'h0000_0000 : 32'h0001_0000;
+        W_OSC_PS: value = 32'd960000;
+        // codes of about 3.7, 7.3 and 14.6 ps
+        default:  value = (sp == 0) ? 32'h003b_045f : (sp == 1) ? 32'h0075_0230 : 32'h00ea_0118;
       endcase
     end else if (index >= R_SWEEP) begin
       unique case ((index - R_SWEEP) % SWEEP_WORDS)
@@ -176,7 +185,7 @@ module fly_trn_regs
         R_TRK_CTRL:     value = 32'h0000_2000;
         R_TRN_DEADLINE: value = 32'h0100_0000;
         R_TRK_DEADLINE: value = 32'h0040_1000;
-        R_OSC_LIMIT:    value = 32'h0020_0001;
+        R_OSC_LIMIT:    value = 32'h0014_0001;
         R_VOTE:         value = 32'h0400_1010;
         R_MR_A:         value = 32'h5a55_5500;
         R_MR_B:         value = 32'h0015_2a3c;
@@ -555,6 +564,9 @@ module fly_trn_regs
       cfg.cfg.sp[p].osc_run      = rw_q[R_SP+SP_WORDS*p+W_GUARD][31:16];
       cfg.cfg.sp[p].osc_interval = rw_q[R_SP+SP_WORDS*p+W_OSC][15:0];
       cfg.cfg.sp[p].fsp          = rw_q[R_SP+SP_WORDS*p+W_OSC][16];
+      cfg.cfg.sp[p].osc_ps       = rw_q[R_SP+SP_WORDS*p+W_OSC_PS][23:0];
+      cfg.cfg.sp[p].code_scale   = rw_q[R_SP+SP_WORDS*p+W_SCALE][15:0];
+      cfg.cfg.sp[p].code_ps      = rw_q[R_SP+SP_WORDS*p+W_SCALE][31:16];
     end
   end
 

@@ -7,7 +7,7 @@ module fly_trn_regs_chk
   input logic                    psel,
   input logic                    penable,
   input logic                    pwrite,
-  input logic [1:0]              paddr_lsb,
+  input logic [APB_ADDR_W-1:0]   paddr,
   input logic [APB_DATA_W-1:0]   prdata,
   input logic                    pready,
   input logic                    pslverr,
@@ -22,13 +22,26 @@ module fly_trn_regs_chk
   input logic                    win_write,
   input logic [STORE_ADDR_W-1:0] win_addr,
   input logic [STORE_DATA_W-1:0] win_wdata,
-  input logic                    win_done
+  input logic                    win_done,
+  input trn_cfg_t                cfg_word
 );
 
   // longest code window access
   localparam int WIN_BOUND = 256;
   localparam int WAIT_W = $clog2(WIN_BOUND) + 1;
   localparam int WIN_SP_LSB = CH_W + RANK_W + STORE_WORD_W;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SP = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SP_STEP = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SP_SPARE = 12'h01c;
+
+  logic sp_spare;
+
+  always_comb begin
+    sp_spare = 1'b0;
+    for (int p = 0; p < NUM_SP; p++) begin
+      sp_spare = sp_spare || (paddr == ADDR_SP + APB_ADDR_W'(p) * ADDR_SP_STEP + ADDR_SP_SPARE);
+    end
+  end
 
   logic [WAIT_W-1:0] wait_q;
 
@@ -47,8 +60,17 @@ module fly_trn_regs_chk
   else $error("pslverr outside a completing access");
 
   a_unaligned :
-  assert property (psel && penable && (paddr_lsb != 2'b00) |-> pslverr)
+  assert property (psel && penable && (paddr[1:0] != 2'b00) |-> pslverr)
   else $error("unaligned access completed without pslverr");
+
+  a_sp_spare :
+  assert property (psel && penable && sp_spare |-> pslverr)
+  else $error("access to the spare word of a set point completed without pslverr");
+
+  // configuration moves only with a completed write
+  a_cfg_write :
+  assert property ($past(rst_n) && !$stable(cfg_word) |-> $past(psel && penable && pwrite && !pslverr))
+  else $error("configuration changed without a register write");
 
   a_prdata_idle :
   assert property (!(psel && penable && pready && !pwrite && !pslverr) |-> prdata == '0)
@@ -116,7 +138,7 @@ bind fly_trn_regs fly_trn_regs_chk u_chk (
   .psel      (psel),
   .penable   (penable),
   .pwrite    (pwrite),
-  .paddr_lsb (paddr[1:0]),
+  .paddr     (paddr),
   .prdata    (prdata),
   .pready    (pready),
   .pslverr   (pslverr),
@@ -131,5 +153,6 @@ bind fly_trn_regs fly_trn_regs_chk u_chk (
   .win_write (win.write),
   .win_addr  (win.addr),
   .win_wdata (win.wdata),
-  .win_done  (win.done)
+  .win_done  (win.done),
+  .cfg_word  (cfg.cfg)
 );

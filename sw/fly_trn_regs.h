@@ -90,7 +90,7 @@
 #define FLY_TRN_TIMEOUT_SHIFT       16u
 #define FLY_TRN_TIMEOUT_MASK        (0xffu << FLY_TRN_TIMEOUT_SHIFT)
 
-/* OSC_LIMIT */
+/* OSC_LIMIT: threshold in codes, limit in whole picoseconds */
 #define FLY_TRN_OSC_THRESHOLD_SHIFT 0u
 #define FLY_TRN_OSC_THRESHOLD_MASK  (0xfffu << FLY_TRN_OSC_THRESHOLD_SHIFT)
 #define FLY_TRN_OSC_LIMIT_SHIFT     16u
@@ -188,8 +188,20 @@
 #define FLY_TRN_WORD_WR_DQ1         3u
 #define FLY_TRN_WORD_DMI_DQS        4u
 #define FLY_TRN_WORD_READ           5u
-#define FLY_TRN_WORD_DIE            6u
+#define FLY_TRN_WORD_REF            6u
 #define FLY_TRN_WORD_CA             7u
+
+/* words REF and CA, bit offsets in the 64-bit word */
+#define FLY_TRN_REF_D0_SHIFT(lane)      (16u * (uint32_t)(lane))
+#define FLY_TRN_REF_E0_RD_SHIFT(lane)   (32u + 16u * (uint32_t)(lane))
+#define FLY_TRN_CA_CODE_SHIFT           0u
+#define FLY_TRN_CA_CS_SHIFT             8u
+#define FLY_TRN_CA_VREF_SHIFT           16u
+#define FLY_TRN_CA_E0_GATE_SHIFT(lane)  (24u + 16u * (uint32_t)(lane))
+
+/* d0, e0_rd and e0_gate in 1/16 ps, e0 signed, d0 of 0 not tracked */
+#define FLY_TRN_REF_MASK                0xffffu
+#define FLY_TRN_PS_FRAC                 4u
 
 /* sweep words, offsets from FLY_TRN_SWEEP(step) */
 #define FLY_TRN_SW_CODE             0x0u
@@ -215,6 +227,8 @@
 #define FLY_TRN_SP_GAP1             0x08u
 #define FLY_TRN_SP_GUARD            0x0cu
 #define FLY_TRN_SP_OSC              0x10u
+#define FLY_TRN_SP_OSC_PS           0x14u
+#define FLY_TRN_SP_SCALE            0x18u
 #define FLY_TRN_SP_WRLAT_SHIFT      0u
 #define FLY_TRN_SP_RDDATA_EN_SHIFT  8u
 #define FLY_TRN_SP_RDLAT_SHIFT      16u
@@ -231,10 +245,15 @@
 #define FLY_TRN_SP_OSC_RUN_SHIFT    16u
 #define FLY_TRN_SP_INTERVAL_SHIFT   0u
 #define FLY_TRN_SP_FSP              (1u << 16)
+#define FLY_TRN_SP_OSC_PS_SHIFT     0u
+#define FLY_TRN_SP_OSC_PS_MASK      (0xffffffu << FLY_TRN_SP_OSC_PS_SHIFT)
+#define FLY_TRN_SP_CODE_SCALE_SHIFT 0u
+#define FLY_TRN_SP_CODE_PS_SHIFT    16u
 #define FLY_TRN_SP_BYTE_MASK        0xffu
 #define FLY_TRN_SP_HALF_MASK        0xffffu
 
-/* K scale: 12 fractional bits */
-#define FLY_TRN_K_FRAC              12u
+/* CODE_SCALE in codes per ps, CODE_PS in ps per code */
+#define FLY_TRN_CODE_SCALE_FRAC     12u
+#define FLY_TRN_CODE_PS_FRAC        4u
 
 #endif

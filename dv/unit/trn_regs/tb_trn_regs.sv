@@ -219,6 +219,9 @@ module tb_trn_regs;
       "SP_OSC_RUN":         return 32'(c.sp[index].osc_run);
       "SP_INTERVAL":        return 32'(c.sp[index].osc_interval);
       "SP_FSP":             return 32'(c.sp[index].fsp);
+      "SP_OSC_PS_F":        return 32'(c.sp[index].osc_ps);
+      "SP_CODE_SCALE":      return 32'(c.sp[index].code_scale);
+      "SP_CODE_PS":         return 32'(c.sp[index].code_ps);
       default: begin
         $error("no member for %s", field);
         errors++;
@@ -263,12 +266,14 @@ module tb_trn_regs;
     int guard [3] = '{168, 84, 43};
     int run [3] = '{512, 256, 128};
     int fsp [3] = '{0, 1, 1};
+    int code_scale [3] = '{1119, 560, 280};
+    int code_ps [3] = '{59, 117, 234};
     add_word("TRAIN", 12'h004, 32'h0013_333f, {11'd0, 1'b1, 2'd0, 2'd3, 2'd0, 2'd3, 2'd0, 2'd0, 2'd0, 6'h3f});
     add_word("DEV", 12'h008, 32'h0000_0013, {27'd0, 1'b0, 2'd0, 2'd1});
     add_word("TRK_CTRL", 12'h00c, 32'h0000_ff3f, {16'd0, 8'd32, 2'd0, 6'd0});
     add_word("TRN_DEADLINE", 12'h010, 32'hffff_ffff, 32'h0100_0000);
     add_word("TRK_DEADLINE", 12'h014, 32'h00ff_ffff, {8'd0, 8'd64, 16'd4096});
-    add_word("OSC_LIMIT", 12'h018, 32'h0fff_0fff, {4'd0, 12'd32, 4'd0, 12'd1});
+    add_word("OSC_LIMIT", 12'h018, 32'h0fff_0fff, {4'd0, 12'd20, 4'd0, 12'd1});
     add_word("VOTE", 12'h01c, 32'hffff_ffff, {16'd1024, 8'd16, 8'd16});
     add_word("MR_A", 12'h020, 32'hffff_ffff, {8'h5a, 8'h55, 8'h55, 8'h00});
     add_word("MR_B", 12'h024, 32'h003f_3fff, {10'd0, 6'h15, 2'd0, 6'h2a, 8'h3c});
@@ -296,6 +301,9 @@ module tb_trn_regs;
                {16'(run[p]), 16'(guard[p])});
       add_word($sformatf("SP%0d_OSC", p), 12'h210 + 12'(32 * p), 32'h0001_ffff,
                {15'd0, 1'(fsp[p]), 16'd0});
+      add_word($sformatf("SP%0d_OSC_PS", p), 12'h214 + 12'(32 * p), 32'h00ff_ffff, 32'd960000);
+      add_word($sformatf("SP%0d_SCALE", p), 12'h218 + 12'(32 * p), 32'hffff_ffff,
+               {16'(code_ps[p]), 16'(code_scale[p])});
     end
 
     add_field("TRAIN", "TRAIN_STEPS", 32'h0000_003f);
@@ -367,6 +375,9 @@ module tb_trn_regs;
       add_field($sformatf("SP%0d_GUARD", p), "SP_OSC_RUN", 32'hffff_0000, p);
       add_field($sformatf("SP%0d_OSC", p), "SP_INTERVAL", 32'h0000_ffff, p);
       add_field($sformatf("SP%0d_OSC", p), "SP_FSP", 32'h0001_0000, p);
+      add_field($sformatf("SP%0d_OSC_PS", p), "SP_OSC_PS_F", 32'h00ff_ffff, p);
+      add_field($sformatf("SP%0d_SCALE", p), "SP_CODE_SCALE", 32'h0000_ffff, p);
+      add_field($sformatf("SP%0d_SCALE", p), "SP_CODE_PS", 32'hffff_0000, p);
     end
   endfunction
 
@@ -414,11 +425,31 @@ module tb_trn_regs;
           || hdr("SP", p, hdr("SP_GAP0")) !== 32'(word_offset($sformatf("SP%0d_GAP0", p)))
           || hdr("SP", p, hdr("SP_GAP1")) !== 32'(word_offset($sformatf("SP%0d_GAP1", p)))
           || hdr("SP", p, hdr("SP_GUARD")) !== 32'(word_offset($sformatf("SP%0d_GUARD", p)))
-          || hdr("SP", p, hdr("SP_OSC")) !== 32'(word_offset($sformatf("SP%0d_OSC", p)))) begin
+          || hdr("SP", p, hdr("SP_OSC")) !== 32'(word_offset($sformatf("SP%0d_OSC", p)))
+          || hdr("SP", p, hdr("SP_OSC_PS")) !== 32'(word_offset($sformatf("SP%0d_OSC_PS", p)))
+          || hdr("SP", p, hdr("SP_SCALE")) !== 32'(word_offset($sformatf("SP%0d_SCALE", p)))) begin
         fail($sformatf("header offsets of set point %0d", p));
       end
     end
     if (hdr("ID_VALUE") !== 32'h464c_5401) fail("header ID value");
+  endtask
+
+  // fixed-point formats and the reference words of the code store
+  task automatic check_store_layout();
+    if (hdr("CODE_SCALE_FRAC") !== 32'd12) fail("header CODE_SCALE fraction bits");
+    if (hdr("CODE_PS_FRAC") !== 32'd4) fail("header CODE_PS fraction bits");
+    if (hdr("PS_FRAC") !== 32'd4) fail("header fraction bits of d0 and e0");
+    if (hdr("REF_MASK") !== 32'h0000_ffff) fail("header mask of d0 and e0");
+    if (hdr("WORD_REF") !== 32'd6) fail("header word of d0 and e0_rd");
+    if (hdr("WORD_CA") !== 32'd7) fail("header word of ca, cs, vref_ca and e0_gate");
+    for (int l = 0; l < LANES; l++) begin
+      if (hdr("REF_D0_SHIFT", l) !== 32'(16 * l)) fail($sformatf("header d0 of lane %0d", l));
+      if (hdr("REF_E0_RD_SHIFT", l) !== 32'(32 + 16 * l)) fail($sformatf("header e0_rd of lane %0d", l));
+      if (hdr("CA_E0_GATE_SHIFT", l) !== 32'(24 + 16 * l)) fail($sformatf("header e0_gate of lane %0d", l));
+    end
+    if (hdr("CA_CODE_SHIFT") !== 32'd0 || hdr("CA_CS_SHIFT") !== 32'd8 || hdr("CA_VREF_SHIFT") !== 32'd16) begin
+      fail("header ca, cs and vref_ca of the CA word");
+    end
   endtask
 
   // reset values, then every field through the header's mask into its configuration member
@@ -469,7 +500,7 @@ module tb_trn_regs;
     logic [31:0] data;
     logic [31:0] saved [$];
     logic [11:0] unmapped [$] = '{12'h02c, 12'h03c, 12'h058, 12'h070, 12'h090, 12'h0fc, 12'h10c, 12'h14c,
-                                  12'h150, 12'h214, 12'h21c, 12'h260, 12'h400, 12'hffc};
+                                  12'h150, 12'h21c, 12'h23c, 12'h25c, 12'h260, 12'h400, 12'hffc};
     foreach (words[i]) begin
       rd(words[i].offset, data);
       saved.push_back(data);
@@ -824,6 +855,7 @@ module tb_trn_regs;
     rst_n = 1'b1;
 
     check_offsets();
+    check_store_layout();
     check_words();
     check_errors();
     check_commands();

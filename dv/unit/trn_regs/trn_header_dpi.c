@@ -3,6 +3,10 @@
 #include "../../../sw/fly_trn_regs.h"
 
 /* header values by name; a and b are the arguments of the macros that take them */
+/* c linkage, because the coverage build compiles this file as c++ */
+#ifdef __cplusplus
+extern "C"
+#endif
 unsigned fly_trn_header(const char *name, unsigned a, unsigned b) {
   struct entry {
     const char *name;
@@ -131,6 +135,8 @@ unsigned fly_trn_header(const char *name, unsigned a, unsigned b) {
     {"SP_GAP1", FLY_TRN_SP_GAP1},
     {"SP_GUARD", FLY_TRN_SP_GUARD},
     {"SP_OSC", FLY_TRN_SP_OSC},
+    {"SP_OSC_PS", FLY_TRN_SP_OSC_PS},
+    {"SP_SCALE", FLY_TRN_SP_SCALE},
     {"SP_WRLAT", FLY_TRN_SP_BYTE_MASK << FLY_TRN_SP_WRLAT_SHIFT},
     {"SP_RDDATA_EN", FLY_TRN_SP_BYTE_MASK << FLY_TRN_SP_RDDATA_EN_SHIFT},
     {"SP_RDLAT", FLY_TRN_SP_BYTE_MASK << FLY_TRN_SP_RDLAT_SHIFT},
@@ -147,6 +153,21 @@ unsigned fly_trn_header(const char *name, unsigned a, unsigned b) {
     {"SP_OSC_RUN", FLY_TRN_SP_HALF_MASK << FLY_TRN_SP_OSC_RUN_SHIFT},
     {"SP_INTERVAL", FLY_TRN_SP_HALF_MASK << FLY_TRN_SP_INTERVAL_SHIFT},
     {"SP_FSP", FLY_TRN_SP_FSP},
+    {"SP_OSC_PS_F", FLY_TRN_SP_OSC_PS_MASK},
+    {"SP_CODE_SCALE", FLY_TRN_SP_HALF_MASK << FLY_TRN_SP_CODE_SCALE_SHIFT},
+    {"SP_CODE_PS", FLY_TRN_SP_HALF_MASK << FLY_TRN_SP_CODE_PS_SHIFT},
+    {"CODE_SCALE_FRAC", FLY_TRN_CODE_SCALE_FRAC},
+    {"CODE_PS_FRAC", FLY_TRN_CODE_PS_FRAC},
+    {"WORD_REF", FLY_TRN_WORD_REF},
+    {"WORD_CA", FLY_TRN_WORD_CA},
+    {"REF_D0_SHIFT", FLY_TRN_REF_D0_SHIFT(a)},
+    {"REF_E0_RD_SHIFT", FLY_TRN_REF_E0_RD_SHIFT(a)},
+    {"CA_CODE_SHIFT", FLY_TRN_CA_CODE_SHIFT},
+    {"CA_CS_SHIFT", FLY_TRN_CA_CS_SHIFT},
+    {"CA_VREF_SHIFT", FLY_TRN_CA_VREF_SHIFT},
+    {"CA_E0_GATE_SHIFT", FLY_TRN_CA_E0_GATE_SHIFT(a)},
+    {"REF_MASK", FLY_TRN_REF_MASK},
+    {"PS_FRAC", FLY_TRN_PS_FRAC},
   };
   for (unsigned k = 0; k < sizeof(entries) / sizeof(entries[0]); k++) {
     if (strcmp(entries[k].name, name) == 0) {
