@@ -6,6 +6,8 @@ stall
 ca
 cs
 edge
+rc
+rc_stall
 
 [options]
 mode bmc
@@ -16,6 +18,8 @@ stall: depth 24
 ca: depth 28
 cs: depth 18
 edge: depth 20
+rc: depth 28
+rc_stall: depth 28
 
 [engines]
 abc bmc3
@@ -28,6 +32,8 @@ stall: read_slang --top fv_trn_eye -G FIELD=7 -G VREF_FIELD=9 -G CODES=2 -G CHS=
 ca: read_slang --top fv_trn_eye -G FIELD=0 -G VREF_FIELD=8 -f files.f
 cs: read_slang --top fv_trn_eye -G FIELD=1 -G VREF_FIELD=15 -f files.f
 edge: read_slang --top fv_trn_eye -G EDGE=1 -f files.f
+rc: read_slang --top fv_trn_eye -G RECENTER=1 -G CODES=4 -G CHS=2 -f files.f
+rc_stall: read_slang --top fv_trn_eye -G RECENTER=1 -G CODES=3 -G CHS=3 -G STALL=1 -f files.f
 prep -top fv_trn_eye
 
 [files]

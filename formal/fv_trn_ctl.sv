@@ -51,6 +51,8 @@ module fv_trn_ctl
   input logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] vref_best,
   input logic [NUM_CH-1:0][CODE_W-1:0]            eye_result,
   input logic [NUM_CH-1:0]                        eye_result_ok,
+  input logic                                     eye_widen_lo,
+  input logic                                     eye_widen_hi,
   input logic                                     ld_done,
   input logic                                     osc_req,
   input logic                                     rd_req,
@@ -120,6 +122,8 @@ module fv_trn_ctl
 
   // store: the codes are free, the active set point is a set point
   assign u_codes_if.active    = '0;
+  assign u_codes_if.offs      = '0;
+  assign u_codes_if.tracked   = '0;
   assign u_codes_if.drive     = '0;
   assign u_codes_if.active_sp = active_sp;
   assign u_ld_if.done         = ld_done;
@@ -238,6 +242,8 @@ module fv_trn_ctl
   assign u_eye_if.vref_best = vref_best;
   assign u_eye_if.result    = eye_result;
   assign u_eye_if.result_ok = eye_result_ok;
+  assign u_eye_if.widen_lo  = eye_widen_lo;
+  assign u_eye_if.widen_hi  = eye_widen_hi;
 
   // tracker
   logic             osc_wait_q;

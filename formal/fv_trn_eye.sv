@@ -7,6 +7,7 @@ module fv_trn_eye
     parameter int VREF_FIELD = F_RD_VREF,
     parameter int CHS = 0,
     parameter bit STALL = 1'b0,
+    parameter bit RECENTER = 1'b0,
     parameter int SWEEPS = 2,
     parameter int CODES = 4,
     localparam int SWEEP_W = $clog2(SWEEPS + 1),
@@ -24,6 +25,8 @@ module fv_trn_eye
   input logic [ CODE_W-1:0]                                      min_width_in,
   input logic [ CODE_W-1:0]                                      zeros_in,
   input logic [ CODE_W-1:0]                                      offset_in,
+  input logic                                                    final_in,
+  input logic [ NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0]             rd_dq_in,
   input logic [ CODE_W-1:0]                                      first_in,
   input logic [SWEEP_W-1:0]                                      sweeps_in,
   input logic [POINT_W-1:0]                                      points_in,
@@ -71,6 +74,8 @@ module fv_trn_eye
   logic      [ CODE_W-1:0]                                      min_width;
   logic      [ CODE_W-1:0]                                      zeros;
   logic      [ CODE_W-1:0]                                      offset;
+  logic                                                         final_sweep;
+  logic      [ NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0]             rd_dq;
   logic      [ CODE_W-1:0]                                      first;
   logic      [SWEEP_W-1:0]                                      sweeps;
   logic      [POINT_W-1:0]                                      points;
@@ -87,6 +92,8 @@ module fv_trn_eye
   logic      [ CODE_W-1:0]                                      min_width_q;
   logic      [ CODE_W-1:0]                                      zeros_q;
   logic      [ CODE_W-1:0]                                      offset_q;
+  logic                                                         final_q;
+  logic      [ NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0]             rd_dq_q;
   logic      [ CODE_W-1:0]                                      first_q;
   logic      [SWEEP_W-1:0]                                      sweeps_q;
   logic      [POINT_W-1:0]                                      points_q;
@@ -105,6 +112,8 @@ module fv_trn_eye
   assign min_width  = started ? min_width_q : min_width_in;
   assign zeros      = started ? zeros_q : zeros_in;
   assign offset     = started ? offset_q : offset_in;
+  assign final_sweep = started ? final_q : final_in;
+  assign rd_dq      = started ? rd_dq_q : rd_dq_in;
   assign first      = started ? first_q : first_in;
   assign sweeps     = started ? sweeps_q : sweeps_in;
   assign points     = started ? points_q : points_in;
@@ -125,6 +134,8 @@ module fv_trn_eye
       min_width_q  <= min_width;
       zeros_q      <= zeros;
       offset_q     <= offset;
+      final_q      <= final_sweep;
+      rd_dq_q      <= rd_dq;
       first_q      <= first;
       sweeps_q     <= sweeps;
       points_q     <= points;
@@ -151,6 +162,9 @@ module fv_trn_eye
       end
       if (EDGE) begin
         assume ((field == F_WR_DQS) || (field == F_GATE));
+        assume (vref_field == F_NONE);
+      end else if (RECENTER) begin
+        assume (field == F_RD_DQ);
         assume (vref_field == F_NONE);
       end else begin
         assume (field == field_e'(FIELD));
@@ -210,6 +224,9 @@ module fv_trn_eye
   assign u_eye_if.min_width     = min_width;
   assign u_eye_if.edge_zeros    = zeros;
   assign u_eye_if.edge_offset   = offset;
+  assign u_eye_if.recenter      = RECENTER;
+  assign u_eye_if.final_sweep   = final_sweep;
+  assign u_eye_if.rd_dq         = rd_dq;
   assign u_eye_if.pt_valid      = point;
   assign u_eye_if.pt_code       = code_at[point_at];
   assign u_eye_if.pt_vref       = vref[sweep_at];
@@ -228,6 +245,8 @@ module fv_trn_eye
   logic [NUM_CH-1:0][  LANES-1:0]             ref_lane_write;
   logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] ref_lane_value;
   logic [NUM_CH-1:0][  LANES-1:0]             ref_vref_write;
+  logic                                       ref_widen_lo;
+  logic                                       ref_widen_hi;
   logic [NUM_CH-1:0][  LANES-1:0]             ref_err_lane;
   logic                                       ref_err_eye;
   logic                                       ref_err_edge;
@@ -241,6 +260,8 @@ module fv_trn_eye
   logic [NUM_CH-1:0][  LANES-1:0]             lane_write;
   logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] lane_value;
   logic [NUM_CH-1:0][  LANES-1:0]             vref_write;
+  logic                                       widen_lo;
+  logic                                       widen_hi;
   logic [NUM_CH-1:0][  LANES-1:0]             err_lane;
   logic                                       err_eye;
   logic                                       err_edge;
@@ -260,6 +281,8 @@ module fv_trn_eye
       lane_write  <= ref_lane_write;
       lane_value  <= ref_lane_value;
       vref_write  <= ref_vref_write;
+      widen_lo    <= ref_widen_lo;
+      widen_hi    <= ref_widen_hi;
       err_lane    <= ref_err_lane;
       err_eye     <= ref_err_eye;
       err_edge    <= ref_err_edge;
@@ -282,6 +305,9 @@ module fv_trn_eye
     .min_width  (min_width),
     .edge_zeros (zeros),
     .edge_offset(offset),
+    .recenter   (RECENTER),
+    .final_sweep(final_sweep),
+    .rd_dq      (rd_dq),
     .sweeps     (sweeps),
     .points     (points),
     .code       (code_at),
@@ -292,6 +318,8 @@ module fv_trn_eye
     .lane_write (ref_lane_write),
     .lane_value (ref_lane_value),
     .vref_write (ref_vref_write),
+    .widen_lo   (ref_widen_lo),
+    .widen_hi   (ref_widen_hi),
     .err_lane   (ref_err_lane),
     .err_eye    (ref_err_eye),
     .err_edge   (ref_err_edge),
@@ -317,9 +345,10 @@ module fv_trn_eye
   assign wch = u_code_if.ch;
   assign windex = u_code_if.index;
   assign wvalue = u_code_if.value[CODE_W-1:0];
-  assign is_bit = !EDGE && (u_code_if.field == field);
+  assign is_bit = !EDGE && !RECENTER && (u_code_if.field == field);
   assign is_lane = EDGE ? (u_code_if.field == field)
-                        : (field == F_RD_DQ) && (u_code_if.field == F_RD_DQS);
+                 : RECENTER ? (u_code_if.field == F_RD_MOVE)
+                 : (field == F_RD_DQ) && (u_code_if.field == F_RD_DQS);
   assign is_vref = (vref_field != F_NONE) && (u_code_if.field == vref_field);
 
   always_ff @(posedge clk) begin
@@ -379,6 +408,7 @@ module fv_trn_eye
       assert (u_stat_if.eye_vref == vref_shown);
       assert (u_eye_if.vref_best == vref_shown);
       assert (u_eye_if.result_ok == result_ok);
+      assert ((u_eye_if.widen_lo == widen_lo) && (u_eye_if.widen_hi == widen_hi));
       for (int c = 0; c < NUM_CH; c++) begin
         if (result_ok[c]) assert (u_eye_if.result[c] == result_code[c]);
       end

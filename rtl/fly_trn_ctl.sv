@@ -122,6 +122,8 @@ module fly_trn_ctl
   logic [SP_W-1:0]                  sw_sp;
   sweep_t                           sw_range;
   logic [GAP_W-1:0]                 sw_t_vref;
+  logic                             sw_recenter;
+  logic                             sw_final;
   logic                             sw_busy;
   logic                             sw_done;
   logic                             sw_timeout;
@@ -310,6 +312,8 @@ module fly_trn_ctl
     .sw_sp         (sw_sp),
     .sw_range      (sw_range),
     .sw_t_vref     (sw_t_vref),
+    .sw_recenter   (sw_recenter),
+    .sw_final      (sw_final),
     .sw_busy       (sw_busy),
     .sw_done       (sw_done),
     .sw_timeout    (sw_timeout),
@@ -327,6 +331,8 @@ module fly_trn_ctl
     .vref_best     (eye.vref_best),
     .eye_result    (eye.result),
     .eye_result_ok (eye.result_ok),
+    .eye_widen_lo  (eye.widen_lo),
+    .eye_widen_hi  (eye.widen_hi),
     .active_ca     (active_ca),
     .ca_hold       (ca_hold),
     .ca_code       (trial.ca_code),
@@ -470,17 +476,26 @@ module fly_trn_ctl
     assign active_ca[c] = codes.active[c][task_rank].ca;
   end
 
+  // re-centring: the sweep range from the tracked codes, the moves from the trained deskew
+  assign eye.recenter    = sw_recenter;
+  assign eye.final_sweep = sw_final;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_rd_dq
+    assign eye.rd_dq[c] = codes.active[c][task_rank].rd_dq;
+  end
+
   fly_trn_ctl_range u_range (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .active(codes.active),
-    .rank  (range_rank),
-    .span  (cfg.cfg.recenter_span),
-    .lo    (range_lo),
-    .hi    (range_hi)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .tracked(codes.tracked),
+    .rank   (range_rank),
+    .span   (cfg.cfg.recenter_span),
+    .lo     (range_lo),
+    .hi     (range_hi)
   );
 
   assign trk.switched = fc_switched;
+  assign trk.fc_busy  = fc_busy;
 
   // the mux switches the owner on its own rest signal, and the sequencer waits for the owner
   /* verilator lint_off UNUSEDSIGNAL */

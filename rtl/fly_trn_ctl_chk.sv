@@ -54,6 +54,11 @@ module fly_trn_ctl_chk
   input logic [SP_W-1:0]                  eye_sp,
   input logic [RANK_W-1:0]                eye_rank,
   input logic [NUM_CH-1:0]                eye_chs,
+  input logic                             eye_recenter,
+  input logic                             eye_final,
+  input logic                             eye_widen_lo,
+  input logic                             eye_widen_hi,
+  input logic                             eye_done,
   input logic                             pt_valid,
 
   // tracker
@@ -61,7 +66,8 @@ module fly_trn_ctl_chk
   input logic                             osc_go,
   input logic                             osc_end,
   input logic                             osc_abort,
-  input logic                             rd_go
+  input logic                             rd_go,
+  input logic                             fc_busy_trk
 );
 
   default clocking cb @(posedge clk);
@@ -127,11 +133,19 @@ module fly_trn_ctl_chk
   // eye finder
   a_eye_setup :
   assert property (eye_live && $past(eye_live) |-> $stable(eye_mode) && $stable(eye_field)
-      && $stable(eye_vref_field) && $stable(eye_sp) && $stable(eye_rank) && $stable(eye_chs));
+      && $stable(eye_vref_field) && $stable(eye_sp) && $stable(eye_rank) && $stable(eye_chs)
+      && $stable(eye_recenter) && $stable(eye_final));
   a_eye_start :
   assert property (eye_start |-> !$past(eye_live) || $past(eye_abort));
   a_pt_live :
   assert property (pt_valid |-> eye_live);
+
+  // re-centring: only a first sweep asks for a wider one, and never with the field of another step
+  a_widen_first :
+  assert property (eye_done && (eye_widen_lo || eye_widen_hi) |-> eye_recenter && !eye_final);
+  a_recenter_read :
+  assert property (eye_live && eye_recenter |-> (eye_field == F_RD_DQ) && (eye_vref_field == F_NONE)
+      && (eye_mode == MODE_EYE));
 
   // tracker
   a_osc_go_held :
@@ -142,6 +156,8 @@ module fly_trn_ctl_chk
   assert property (osc_end |-> $past(osc_live));
   a_osc_abort :
   assert property (osc_abort |-> !osc_end);
+  a_fc_busy_trk :
+  assert property (fc_busy_trk == fc_busy);
 
 endmodule
 
@@ -186,10 +202,16 @@ bind fly_trn_ctl fly_trn_ctl_chk u_chk (
     .eye_sp          (eye.sp),
     .eye_rank        (eye.rank),
     .eye_chs         (eye.chs),
+    .eye_recenter    (eye.recenter),
+    .eye_final       (eye.final_sweep),
+    .eye_widen_lo    (eye.widen_lo),
+    .eye_widen_hi    (eye.widen_hi),
+    .eye_done        (eye.done),
     .pt_valid        (eye.pt_valid),
     .osc_live        (u_osc.live_q),
     .osc_go          (trk.osc_go),
     .osc_end         (trk.osc_end),
     .osc_abort       (trk.osc_abort),
-    .rd_go           (trk.rd_go)
+    .rd_go           (trk.rd_go),
+    .fc_busy_trk     (trk.fc_busy)
 );

@@ -76,13 +76,15 @@ module fly_trn_ctl_fc
     end else begin
       unique case (state_q)
 
-        // after a reset of the unit alone: repeat a load that the reset cut off, then take a
-        // request that is still up as a new one. With the controller in reset the dram is
-        // initialized again, and its first switch loads the codes anyway.
+        // After a reset of the unit alone a request that is still up is taken as a new one, and
+        // otherwise a load that the reset cut off is repeated. A new change needs no repeat, because
+        // the store writes nothing back while a cut load is marked and the change's own load replaces
+        // every word. With the controller in reset the dram is initialized again, and its first
+        // switch loads the codes anyway.
         FC_RECOVER: begin
           withdrawn_q <= 1'b0;
           if (pll_settled) begin
-            if (reload) begin
+            if (reload && !mc_init_start) begin
               target_q <= active_sp;
               state_q  <= FC_REC_LOAD;
             end else if (mc_init_start) begin

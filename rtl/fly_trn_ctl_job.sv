@@ -365,13 +365,21 @@ module fly_trn_ctl_job
           end else if (win_open && !run_cut) begin
             run_go  <= 1'b1;
             state_q <= J_RUN;
+            if (kind_q == K_OSC) begin
+              task_ranks <= awake;
+            end
           end
         end
 
+        // A round takes the ranks that are awake when its window opens, not when it was picked, so an
+        // SRX or SRE that passes while the window is requested counts.
         J_GO: begin
           if (!run_cut) begin
             run_go  <= 1'b1;
             state_q <= J_RUN;
+            if (kind_q == K_OSC) begin
+              task_ranks <= awake;
+            end
           end
         end
 

@@ -49,6 +49,8 @@ module fly_trn_ctl_osc
     O_DRAIN
   } state_e;
 
+  localparam int STOP_LEAD = 3;
+
   state_e                           state_q;
   logic [OSC_RUN_W-1:0]             wait_q;
   logic                             timing_q;
@@ -65,6 +67,7 @@ module fly_trn_ctl_osc
   logic                             mrr_next;
   logic                             mrr_last;
   logic                             waited;
+  logic [OSC_RUN_W-1:0]             run_wait;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     assign round_chs[c]   = (ranks[c] != '0);
@@ -78,6 +81,7 @@ module fly_trn_ctl_osc
                  || ((state_q == O_MRR_WAIT) && iss_taken);
   assign mrr_last = mrr_hi_q && (mrr_rank_q == RANK_W'(NUM_RANKS - 1));
   assign waited   = timing_q && (wait_q <= OSC_RUN_W'(1));
+  assign run_wait = (osc_run > OSC_RUN_W'(STOP_LEAD + 1)) ? osc_run - OSC_RUN_W'(STOP_LEAD) : OSC_RUN_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,9 +121,11 @@ module fly_trn_ctl_osc
         end
       end
 
-      // the counted waits run from the engines' acceptance of the operation
+      // The counted waits run from the engines' acceptance of the operation. The stop issues STOP_LEAD
+      // cycles after the run wait ends, so the run wait is that much shorter and the oscillator runs for
+      // exactly osc_run cycles from start command to stop command.
       if (iss_taken && ((state_q == O_RUN) || (state_q == O_OSCO))) begin
-        wait_q   <= (state_q == O_RUN) ? osc_run : OSC_RUN_W'(t_osco);
+        wait_q   <= (state_q == O_RUN) ? run_wait : OSC_RUN_W'(t_osco);
         timing_q <= 1'b1;
       end else if (timing_q && (wait_q > OSC_RUN_W'(1))) begin
         wait_q <= wait_q - 1'b1;

@@ -5,7 +5,7 @@ module fly_trn_ctl_range
   input  logic                                    clk,
   input  logic                                    rst_n,
 
-  input  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0] active,
+  input  rank_codes_t [NUM_CH-1:0][NUM_RANKS-1:0] tracked,
   input  logic [RANK_W-1:0]                       rank,
   input  logic [CODE_W-1:0]                       span,
 
@@ -36,9 +36,9 @@ module fly_trn_ctl_range
       for (int l = 0; l < LANES; l++) begin
         logic [LANE_BITS-1:0][SUM_W-1:0] sum;
         for (int b = 0; b < LANE_BITS; b++) begin
-          sum[b] = {1'b0, active[c][rank].rd_dqs[l]} + {1'b0, active[c][rank].rd_dq[l][b]};
+          sum[b] = {1'b0, tracked[c][rank].rd_dqs[l]} + {1'b0, tracked[c][rank].rd_dq[l][b]};
         end
-        lane_dqs[c*LANES+l] = active[c][rank].rd_dqs[l];
+        lane_dqs[c*LANES+l] = tracked[c][rank].rd_dqs[l];
         lane_max[c*LANES+l] = larger(larger(larger(larger(sum[0], sum[1]), larger(sum[2], sum[3])),
                                             larger(larger(sum[4], sum[5]), larger(sum[6], sum[7]))),
                                      sum[8]);

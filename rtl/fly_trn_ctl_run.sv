@@ -49,6 +49,8 @@ module fly_trn_ctl_run
   output logic [SP_W-1:0]                          sw_sp,
   output sweep_t                                   sw_range,
   output logic [GAP_W-1:0]                         sw_t_vref,
+  output logic                                     sw_recenter,
+  output logic                                     sw_final,
   input  logic                                     sw_busy,
   input  logic                                     sw_done,
   input  logic                                     sw_timeout,
@@ -71,6 +73,8 @@ module fly_trn_ctl_run
   input  logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] vref_best,
   input  logic [NUM_CH-1:0][CODE_W-1:0]            eye_result,
   input  logic [NUM_CH-1:0]                        eye_result_ok,
+  input  logic                                     eye_widen_lo,
+  input  logic                                     eye_widen_hi,
   input  logic [NUM_CH-1:0][CODE_W-1:0]            active_ca,
   output logic                                     ca_hold,
   output logic [NUM_CH-1:0][CODE_W-1:0]            ca_code,
@@ -140,7 +144,8 @@ module fly_trn_ctl_run
     A_GATE,
     A_RD,
     A_WR,
-    A_RECENTER
+    A_RECENTER,
+    A_RECENTER_WIDE
   } arg_e;
 
   typedef struct packed {
@@ -153,6 +158,8 @@ module fly_trn_ctl_run
     eye_mode_e mode;
     field_e    field;
     field_e    vref_field;
+    logic      recenter;
+    logic      final_sweep;
   } setup_t;
 
   typedef enum logic [4:0] {
@@ -186,6 +193,8 @@ module fly_trn_ctl_run
   logic                             moved_q;
   logic                             cut_q;
   logic [OSC_RUN_W-1:0]             wait_q;
+  logic                             widen_lo_q;
+  logic                             widen_hi_q;
   logic                             ca_hold_q;
   logic [NUM_CH-1:0][CODE_W-1:0]    ca_code_q;
   logic [NUM_CH-1:0][NUM_RANKS-1:0] rank_cs;
@@ -266,6 +275,7 @@ module fly_trn_ctl_run
           4'd3: m = '{kind: U_MRW, arg: A_MR15};
           4'd4: m = '{kind: U_MRW, arg: A_MR20};
           4'd5: m = '{kind: U_SWEEP, arg: A_RECENTER};
+          4'd6: m = '{kind: U_SWEEP, arg: A_RECENTER_WIDE};
           default: m = '{kind: U_END, arg: A_NONE};
         endcase
       end
@@ -286,6 +296,7 @@ module fly_trn_ctl_run
       A_MR14_BEST: skip = !cfg.sweep[STEP_WREYE].vref_en;
       A_CBT_VREF_BEST: skip = !cfg.sweep[STEP_CBT].vref_en;
       A_TARGET, A_BACK: skip = (target_q == home_q);
+      A_RECENTER_WIDE: skip = !widen_lo_q && !widen_hi_q;
       default: skip = 1'b0;
     endcase
   end
@@ -438,8 +449,10 @@ module fly_trn_ctl_run
       moved_q      <= 1'b0;
       cut_q        <= 1'b0;
       wait_q       <= '0;
-      ca_hold_q     <= 1'b0;
-      ca_code_q     <= '0;
+      widen_lo_q   <= 1'b0;
+      widen_hi_q   <= 1'b0;
+      ca_hold_q    <= 1'b0;
+      ca_code_q    <= '0;
       setup_q      <= '0;
       done         <= 1'b0;
       fail         <= 1'b0;
@@ -510,9 +523,11 @@ module fly_trn_ctl_run
               target_q  <= task_sp;
               home_q    <= active_sp;
               ranks_q   <= task_ranks;
-              moved_q   <= 1'b0;
-              cut_q     <= 1'b0;
-              wait_q    <= OSC_RUN_W'(RANGE_WAIT);
+              moved_q    <= 1'b0;
+              cut_q      <= 1'b0;
+              widen_lo_q <= 1'b0;
+              widen_hi_q <= 1'b0;
+              wait_q     <= OSC_RUN_W'(RANGE_WAIT);
               state_q   <= R_FETCH;
 
               // a round starts from here when the tracker is ready, to save the fetch
@@ -597,8 +612,12 @@ module fly_trn_ctl_run
           R_SWEEP: begin
             if (sw_done) begin
               ca_hold_q <= 1'b0;
-              pc_q    <= pc_q + 1'b1;
-              state_q <= R_FETCH;
+              pc_q      <= pc_q + 1'b1;
+              state_q   <= R_FETCH;
+              if (micro.arg == A_RECENTER) begin
+                widen_lo_q <= eye_widen_lo;
+                widen_hi_q <= eye_widen_hi;
+              end
             end
           end
 
@@ -653,7 +672,9 @@ module fly_trn_ctl_run
     setup.range      = cfg.sweep[STEP_CBT];
     setup.mode       = MODE_EYE;
     setup.field      = F_CA;
-    setup.vref_field = F_NONE;
+    setup.vref_field  = F_NONE;
+    setup.recenter    = 1'b0;
+    setup.final_sweep = 1'b0;
     unique case (arg)
       A_CA: begin
         setup.vref_field = F_VREF_CA;
@@ -688,6 +709,17 @@ module fly_trn_ctl_run
         setup.range.code_end   = range_hi;
         setup.range.vref_en    = 1'b0;
         setup.field            = F_RD_DQ;
+        setup.recenter         = 1'b1;
+      end
+
+      // the ends that cut a run move to the ends of the code range, the others stay
+      A_RECENTER_WIDE: begin
+        setup.range            = setup_q.range;
+        setup.range.code_start = widen_lo_q ? '0 : setup_q.range.code_start;
+        setup.range.code_end   = widen_hi_q ? CODE_W'(CODE_MAX) : setup_q.range.code_end;
+        setup.field            = F_RD_DQ;
+        setup.recenter         = 1'b1;
+        setup.final_sweep      = 1'b1;
       end
       default: begin
       end
@@ -701,6 +733,8 @@ module fly_trn_ctl_run
   assign sw_sp         = target_q;
   assign sw_range      = setup_q.range;
   assign sw_t_vref     = clock_cfg.t_vref;
+  assign sw_recenter   = setup_q.recenter;
+  assign sw_final      = setup_q.final_sweep;
 
   assign pll_go = ((state_q == R_PLL) && (micro.arg == A_TARGET || micro.arg == A_BACK))
                || (state_q == R_CUT_PLL);

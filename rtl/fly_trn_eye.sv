@@ -41,6 +41,8 @@ module fly_trn_eye
   logic      [CODE_W-1:0]              min_width;
   logic      [CODE_W-1:0]              edge_zeros;
   logic      [CODE_W-1:0]              edge_offset;
+  logic                                recenter;
+  logic                                final_sweep;
   logic      [NUM_CH-1:0][CH_BITS-1:0] bit_en;
   logic                                lane_group;
   logic                                vref_on;
@@ -74,6 +76,8 @@ module fly_trn_eye
       min_width   <= '0;
       edge_zeros  <= '0;
       edge_offset <= '0;
+      recenter    <= 1'b0;
+      final_sweep <= 1'b0;
       bit_en      <= '0;
     end else if (eye.start) begin
       mode        <= eye.mode;
@@ -86,6 +90,8 @@ module fly_trn_eye
       min_width   <= eye.min_width;
       edge_zeros  <= eye.edge_zeros;
       edge_offset <= eye.edge_offset;
+      recenter    <= eye.recenter && (eye.mode == MODE_EYE);
+      final_sweep <= eye.final_sweep;
       bit_en      <= start_en;
     end
   end
@@ -131,6 +137,46 @@ module fly_trn_eye
     end
   end
 
+  // code of the point before, for a run that ends at a failing point
+  logic [CODE_W-1:0] code_before;
+
+  always_ff @(posedge clk) begin
+    if (point) begin
+      code_before <= eye.pt_code;
+    end
+  end
+
+  // a re-centring sweep that passes at an end that can move is swept again wider
+  logic [NUM_CH-1:0][CH_BITS-1:0] pass_all;
+  logic                           pass_any;
+  logic                           widen_lo;
+  logic                           widen_hi;
+  logic                           again;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_pass
+    assign pass_all[c] = res[c].res_pass & bit_en[c];
+  end
+
+  assign pass_any = pass_all != '0;
+  assign again    = widen_lo || widen_hi;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || eye.start) begin
+      widen_lo <= 1'b0;
+      widen_hi <= 1'b0;
+    end else if (point && recenter && !final_sweep && pass_any) begin
+      if (fresh && (eye.pt_code != '0)) begin
+        widen_lo <= 1'b1;
+      end
+      if (sweep_end && (eye.pt_code != CODE_W'(CODE_MAX))) begin
+        widen_hi <= 1'b1;
+      end
+    end
+  end
+
+  assign eye.widen_lo = widen_lo;
+  assign eye.widen_hi = widen_hi;
+
   // stages after the end of a sweep: width, lane minimum, vref choice, writer load
   always_ff @(posedge clk) begin
     if (!rst_n || eye.abort || eye.start) begin
@@ -170,10 +216,6 @@ module fly_trn_eye
   logic [NUM_CH-1:0][CH_BITS-1:0][WIDTH_W-1:0] a_width;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
-    logic [CH_BITS-1:0] pass;
-
-    assign pass = res[c].res_pass & bit_en[c];
-
     for (genvar i = 0; i < CH_BITS; i++) begin : g_bit
       fly_trn_eye_bit #(
           .EDGE((i % LANE_BITS) == 0)
@@ -185,10 +227,13 @@ module fly_trn_eye
         .min_width  (min_width),
         .edge_zeros (edge_zeros),
         .edge_offset(edge_offset),
+        .cut_ends   (recenter),
         .point      (point),
         .fresh      (fresh),
-        .pass       (pass[i]),
+        .final_point(sweep_end),
+        .pass       (pass_all[c][i]),
         .code       (eye.pt_code),
+        .code_before(code_before),
         .close      (a_go),
         .ok         (a_ok[c][i]),
         .result     (a_code[c][i]),
@@ -283,6 +328,21 @@ module fly_trn_eye
     end
   end
 
+  // each bit's read position against its trained deskew, for a re-centring move
+  localparam int MOVE_POS_W = CODE_W + 1;
+
+  logic [NUM_CH-1:0][CH_BITS-1:0][MOVE_POS_W-1:0] res_move;
+
+  always_ff @(posedge clk) begin
+    if (c_go) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int i = 0; i < CH_BITS; i++) begin
+          res_move[c][i] <= {1'b0, a_code[c][i]} - {1'b0, eye.rd_dq[c][i]};
+        end
+      end
+    end
+  end
+
   // results to the store
   logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] vref_out;
 
@@ -303,12 +363,14 @@ module fly_trn_eye
     .sp        (sp),
     .rank      (rank),
     .chs       (chs),
+    .recenter  (recenter),
     .clear     (eye.start),
     .abort     (eye.abort),
-    .load      (d_go),
+    .load      (d_go && !again),
     .bit_en    (bit_en),
     .bit_ok    (res_ok),
     .bit_code  (res_code),
+    .bit_move  (res_move),
     .vref      (vref_out),
     .empty     (write_empty),
     .code      (code)
@@ -318,7 +380,7 @@ module fly_trn_eye
   logic [NUM_CH-1:0][LANES-1:0] lane_err;
   logic                         finish;
 
-  assign finish = (state == S_WRITE) && write_empty && !eye.abort && !eye.start;
+  assign finish = (state == S_WRITE) && write_empty && !again && !eye.abort && !eye.start;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin

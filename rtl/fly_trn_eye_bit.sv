@@ -15,11 +15,16 @@ module fly_trn_eye_bit
   input logic      [CODE_W-1:0] edge_zeros,
   input logic      [CODE_W-1:0] edge_offset,
 
-  // points
+  // runs at an end of the sweep do not count
+  input logic cut_ends,
+
+  // points, and the code of the point before
   input logic              point,
   input logic              fresh,
+  input logic              final_point,
   input logic              pass,
   input logic [CODE_W-1:0] code,
+  input logic [CODE_W-1:0] code_before,
 
   // result of the sweep that ended in the previous cycle
   input  logic               close,
@@ -31,8 +36,9 @@ module fly_trn_eye_bit
   localparam int SUM_W = CODE_W + 2;
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(CODE_MAX);
 
-  // passing runs
+  // passing runs, each weighed when it ends
   logic              in_run;
+  logic              run_cut;
   logic              seen;
   logic [CODE_W-1:0] run_start;
   logic [CODE_W-1:0] best_first;
@@ -41,18 +47,31 @@ module fly_trn_eye_bit
   logic              live_run;
   logic              live_seen;
   logic [CODE_W-1:0] start_code;
+  logic              start_cut;
+  logic              ends_here;
+  logic              ended;
+  logic [CODE_W-1:0] end_code;
   logic [CODE_W-1:0] run_len;
+  logic              counted;
   logic              longer;
 
   assign live_run   = in_run && !fresh;
   assign live_seen  = seen && !fresh;
   assign start_code = live_run ? run_start : code;
-  assign run_len    = code - start_code;
-  assign longer     = !live_seen || (run_len > best_len);
+  assign start_cut  = live_run ? run_cut : fresh;
+
+  // a run ends at the last point of the sweep, or at the failing point after it
+  assign ends_here = pass && final_point;
+  assign ended     = !pass && live_run;
+  assign end_code  = ends_here ? code : code_before;
+  assign run_len   = end_code - start_code;
+  assign counted   = ends_here ? !cut_ends : !(cut_ends && start_cut);
+  assign longer    = (ends_here || ended) && counted && (!live_seen || (run_len > best_len));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_run     <= 1'b0;
+      run_cut    <= 1'b0;
       seen       <= 1'b0;
       run_start  <= '0;
       best_first <= '0;
@@ -61,11 +80,12 @@ module fly_trn_eye_bit
       in_run <= pass;
       if (pass) begin
         run_start <= start_code;
-        if (longer) begin
-          seen       <= 1'b1;
-          best_first <= start_code;
-          best_len   <= run_len;
-        end
+        run_cut   <= start_cut;
+      end
+      if (longer) begin
+        seen       <= 1'b1;
+        best_first <= start_code;
+        best_len   <= run_len;
       end else if (fresh) begin
         seen <= 1'b0;
       end

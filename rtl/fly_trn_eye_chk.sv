@@ -18,6 +18,9 @@ module fly_trn_eye_chk
   input logic      [CODE_W-1:0] min_width,
   input logic      [CODE_W-1:0] edge_zeros,
   input logic      [CODE_W-1:0] edge_offset,
+  input logic                   recenter,
+  input logic                   final_sweep,
+  input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq,
   input logic                   pt_valid,
   input logic                   pt_last,
   input logic                   busy,
@@ -27,6 +30,8 @@ module fly_trn_eye_chk
   input logic [NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] vref_best,
   input logic [NUM_CH-1:0][CODE_W-1:0]             result,
   input logic [NUM_CH-1:0]                         result_ok,
+  input logic                                      widen_lo,
+  input logic                                      widen_hi,
 
   // code writes
   input logic                   code_valid,
@@ -80,8 +85,13 @@ module fly_trn_eye_chk
   assert property (pt_valid |=> !pt_valid);
   a_setup_held :
   assert property (busy && !abort |-> $stable(
-      {mode, field, vref_field, sp, rank, chs, code_step, min_width, edge_zeros, edge_offset}
+      {mode, field, vref_field, sp, rank, chs, code_step, min_width, edge_zeros, edge_offset,
+       recenter, final_sweep}
   ));
+
+  // the read eye of training rewrites the deskew codes while its results go out
+  a_deskew_held :
+  assert property (busy && !abort && recenter |-> $stable(rd_dq));
 
   // write handshake
   a_valid_held :
@@ -97,6 +107,17 @@ module fly_trn_eye_chk
       && chs[code_ch]);
   a_no_write_aborted :
   assert property (code_valid |-> !abort && !aborted);
+
+  // re-centring writes one read move per lane, and a sweep to be repeated wider writes nothing
+  a_recenter_write :
+  assert property (code_valid && recenter |-> (code_field == F_RD_MOVE)
+      && (code_index < BIT_IDX_W'(LANES)) && (code_value[VALUE_W-1:CODE_W] == '0));
+  a_move_recenter :
+  assert property (code_valid && (code_field == F_RD_MOVE) |-> recenter);
+  a_widen_silent :
+  assert property (code_valid |-> !widen_lo && !widen_hi);
+  a_widen_first :
+  assert property (busy && (widen_lo || widen_hi) |-> recenter && !final_sweep);
 
   // busy and done
   a_done_busy :
@@ -129,6 +150,9 @@ bind fly_trn_eye fly_trn_eye_chk u_chk (
   .min_width  (eye.min_width),
   .edge_zeros (eye.edge_zeros),
   .edge_offset(eye.edge_offset),
+  .recenter   (eye.recenter),
+  .final_sweep(eye.final_sweep),
+  .rd_dq      (eye.rd_dq),
   .pt_valid   (eye.pt_valid),
   .pt_last    (eye.pt_last),
   .busy       (eye.busy),
@@ -136,6 +160,8 @@ bind fly_trn_eye fly_trn_eye_chk u_chk (
   .vref_best  (eye.vref_best),
   .result     (eye.result),
   .result_ok  (eye.result_ok),
+  .widen_lo   (eye.widen_lo),
+  .widen_hi   (eye.widen_hi),
   .code_valid (code.valid),
   .code_ready (code.ready),
   .code_sp    (code.sp),

@@ -16,6 +16,12 @@ interface fly_trn_eye_if;
   logic [CODE_W-1:0]                        edge_zeros;
   logic [CODE_W-1:0]                        edge_offset;
 
+  // re-centring: runs at an end of the sweep are cut and each lane gets a read move. A sweep that
+  // is not final and passes at an end that can move writes nothing and asks for a wider one.
+  logic                                       recenter;
+  logic                                       final_sweep;
+  logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq;
+
   // one point, when both channels have reported it
   logic                                     pt_valid;
   logic [CODE_W-1:0]                        pt_code;
@@ -30,6 +36,10 @@ interface fly_trn_eye_if;
   logic [NUM_CH-1:0][CODE_W-1:0]            result;
   logic [NUM_CH-1:0]                        result_ok;
 
+  // ends of a re-centring sweep to move, held from done until the next start
+  logic                                     widen_lo;
+  logic                                     widen_hi;
+
   modport ctl(
     output start,
     output abort,
@@ -43,6 +53,9 @@ interface fly_trn_eye_if;
     output min_width,
     output edge_zeros,
     output edge_offset,
+    output recenter,
+    output final_sweep,
+    output rd_dq,
     output pt_valid,
     output pt_code,
     output pt_vref,
@@ -52,7 +65,9 @@ interface fly_trn_eye_if;
     input  done,
     input  vref_best,
     input  result,
-    input  result_ok
+    input  result_ok,
+    input  widen_lo,
+    input  widen_hi
   );
   modport eye(
     input  start,
@@ -67,6 +82,9 @@ interface fly_trn_eye_if;
     input  min_width,
     input  edge_zeros,
     input  edge_offset,
+    input  recenter,
+    input  final_sweep,
+    input  rd_dq,
     input  pt_valid,
     input  pt_code,
     input  pt_vref,
@@ -76,6 +94,8 @@ interface fly_trn_eye_if;
     output done,
     output vref_best,
     output result,
-    output result_ok
+    output result_ok,
+    output widen_lo,
+    output widen_hi
   );
 endinterface

@@ -12,6 +12,7 @@ module fly_trn_eye_wr
   input logic      [  SP_W-1:0] sp,
   input logic      [RANK_W-1:0] rank,
   input logic      [NUM_CH-1:0] chs,
+  input logic                   recenter,
 
   // results at the chosen vref
   input logic                                       clear,
@@ -20,6 +21,7 @@ module fly_trn_eye_wr
   input logic [NUM_CH-1:0][CH_BITS-1:0]             bit_en,
   input logic [NUM_CH-1:0][CH_BITS-1:0]             bit_ok,
   input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] bit_code,
+  input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W:0]   bit_move,
   input logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] vref,
 
   output logic empty,
@@ -36,30 +38,34 @@ module fly_trn_eye_wr
   logic split;
   logic vref_on;
 
-  assign split   = (mode == MODE_EYE) && (field == F_RD_DQ);
-  assign vref_on = (mode == MODE_EYE) && (vref_field != F_NONE);
+  assign split   = (mode == MODE_EYE) && (field == F_RD_DQ) && !recenter;
+  assign vref_on = (mode == MODE_EYE) && (vref_field != F_NONE) && !recenter;
 
-  // lowest centre of each lane's passing bits, as a tree of pairs
+  // lowest centre of each lane's passing bits, or lowest centre less deskew when re-centring,
+  // as a tree of pairs
   localparam int TREE = 1 << $clog2(LANE_BITS);
+  localparam int KEY_W = CODE_W + 1;
+  localparam logic [KEY_W-1:0] KEY_MAX = KEY_W'(CODE_MAX);
 
-  logic [NUM_CH-1:0][LANES-1:0][  TREE-1:0][CODE_W-1:0] low_tree;
-  logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0]             low_code;
-  logic [NUM_CH-1:0][LANES-1:0]                         low_any;
+  logic [NUM_CH-1:0][LANES-1:0][TREE-1:0][KEY_W-1:0] low_tree;
+  logic [NUM_CH-1:0][LANES-1:0][KEY_W-1:0]           low_code;
+  logic [NUM_CH-1:0][LANES-1:0]                      low_any;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       for (int l = 0; l < LANES; l++) begin
         low_any[c][l] = 1'b0;
         for (int t = 0; t < TREE; t++) begin
-          low_tree[c][l][t] = CODE_W'(CODE_MAX);
+          low_tree[c][l][t] = KEY_MAX;
           if ((t < LANE_BITS) && bit_en[c][l*LANE_BITS+t] && bit_ok[c][l*LANE_BITS+t]) begin
-            low_tree[c][l][t] = bit_code[c][l*LANE_BITS+t];
+            low_tree[c][l][t] = recenter ? bit_move[c][l*LANE_BITS+t]
+                                         : {1'b0, bit_code[c][l*LANE_BITS+t]};
             low_any[c][l]     = 1'b1;
           end
         end
         for (int span = 1; span < TREE; span = span * 2) begin
           for (int t = 0; t + span < TREE; t = t + 2 * span) begin
-            if (low_tree[c][l][t+span] < low_tree[c][l][t]) begin
+            if ($signed(low_tree[c][l][t+span]) < $signed(low_tree[c][l][t])) begin
               low_tree[c][l][t] = low_tree[c][l][t+span];
             end
           end
@@ -72,7 +78,8 @@ module fly_trn_eye_wr
   // slots that have a write, and their contents
   logic   [ALL_SLOTS-1:0]                            pend;
   logic   [ALL_SLOTS-1:0]                            need;
-  logic   [   NUM_CH-1:0][    LANES-1:0][CODE_W-1:0] base;
+  logic   [   NUM_CH-1:0][    LANES-1:0][ KEY_W-1:0] base;
+  logic   [   NUM_CH-1:0][    LANES-1:0][CODE_W-1:0] lane_code;
   field_e [ALL_SLOTS-1:0]                            slot_field;
   logic   [ALL_SLOTS-1:0][BIT_IDX_W-1:0]             slot_index;
   logic   [ALL_SLOTS-1:0][     CH_W-1:0]             slot_ch;
@@ -84,19 +91,23 @@ module fly_trn_eye_wr
       localparam int V = CODE_SLOTS + c * LANES + l;
       localparam int B0 = l * LANE_BITS;
 
-      // lane code, the read dqs of the split or the edge
-      assign need[S] = (mode == MODE_EDGE) ? bit_en[c][B0] && bit_ok[c][B0] : split && low_any[c][l];
-      assign slot_field[S] = (mode == MODE_EDGE) ? field : F_RD_DQS;
+      // a read position below code 0 is driven as 0 anyway, so the move stops there
+      assign lane_code[c][l] = base[c][l][KEY_W-1] ? '0 : base[c][l][CODE_W-1:0];
+
+      // lane code: the read dqs of the split, the read move of a re-centring, or the edge
+      assign need[S] = (mode == MODE_EDGE) ? bit_en[c][B0] && bit_ok[c][B0]
+                                           : (split || recenter) && low_any[c][l];
+      assign slot_field[S] = (mode == MODE_EDGE) ? field : recenter ? F_RD_MOVE : F_RD_DQS;
       assign slot_index[S] = BIT_IDX_W'(l);
       assign slot_ch[S] = CH_W'(c);
-      assign slot_value[S] = (mode == MODE_EDGE) ? bit_code[c][B0] : base[c][l];
+      assign slot_value[S] = (mode == MODE_EDGE) ? bit_code[c][B0] : lane_code[c][l];
 
       for (genvar b = 0; b < LANE_BITS; b++) begin : g_bit
-        assign need[S+1+b] = (mode == MODE_EYE) && bit_en[c][B0+b] && bit_ok[c][B0+b];
+        assign need[S+1+b] = (mode == MODE_EYE) && !recenter && bit_en[c][B0+b] && bit_ok[c][B0+b];
         assign slot_field[S+1+b] = field;
         assign slot_index[S+1+b] = BIT_IDX_W'(B0 + b);
         assign slot_ch[S+1+b] = CH_W'(c);
-        assign slot_value[S+1+b] = split ? bit_code[c][B0+b] - base[c][l] : bit_code[c][B0+b];
+        assign slot_value[S+1+b] = split ? bit_code[c][B0+b] - lane_code[c][l] : bit_code[c][B0+b];
       end
 
       // vref per lane, or per channel in the lane 0 slot

@@ -18,6 +18,11 @@ module fly_trn_eye_ref
   input logic      [CODE_W-1:0] edge_zeros,
   input logic      [CODE_W-1:0] edge_offset,
 
+  // re-centring, with the trained deskew of the rank
+  input logic                                       recenter,
+  input logic                                       final_sweep,
+  input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq,
+
   // every point, with the same codes in each sweep and one vref per sweep
   input logic [SWEEP_W-1:0]                                      sweeps,
   input logic [POINT_W-1:0]                                      points,
@@ -31,6 +36,8 @@ module fly_trn_eye_ref
   output logic [NUM_CH-1:0][  LANES-1:0]             lane_write,
   output logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] lane_value,
   output logic [NUM_CH-1:0][  LANES-1:0]             vref_write,
+  output logic                                       widen_lo,
+  output logic                                       widen_hi,
 
   // status
   output logic [NUM_CH-1:0][ LANES-1:0]             err_lane,
@@ -49,6 +56,8 @@ module fly_trn_eye_ref
   localparam num_t TOP = num_t'(CODE_MAX);
 
   logic edge_mode;
+  logic cut;
+  logic again;
   logic dq_field;
   logic single;
   logic vref_on;
@@ -56,6 +65,7 @@ module fly_trn_eye_ref
   num_t stride;
 
   assign edge_mode = mode == MODE_EDGE;
+  assign cut       = recenter && !edge_mode;
   assign dq_field  = (field == F_RD_DQ) || (field == F_WR_DQ);
   assign single    = !edge_mode && !dq_field;
   assign vref_on   = !edge_mode && (vref_field != F_NONE);
@@ -87,6 +97,7 @@ module fly_trn_eye_ref
           automatic logic found;
           automatic logic rise;
           automatic num_t lo;
+          automatic int   lo_at;
           automatic num_t best_lo;
           automatic num_t best_hi;
           automatic num_t zeros;
@@ -94,6 +105,7 @@ module fly_trn_eye_ref
           found   = 1'b0;
           rise    = 1'b0;
           lo      = 0;
+          lo_at   = 0;
           best_lo = 0;
           best_hi = 0;
           zeros   = 0;
@@ -106,8 +118,12 @@ module fly_trn_eye_ref
               now    = pass[s][j][c][i];
               earlier = (j > 0) && pass[s][(j>0)?j-1:0][c][i];
               later  = (j + 1 < int'(points)) && pass[s][(j+1<CODES)?j+1:j][c][i];
-              if (now && !earlier) lo = num_t'(code[j]);
-              if (now && !later && (!found || (num_t'(code[j]) - lo > best_hi - best_lo))) begin
+              if (now && !earlier) begin
+                lo    = num_t'(code[j]);
+                lo_at = j;
+              end
+              if (now && !later && !(cut && ((lo_at == 0) || (j + 1 == int'(points))))
+                  && (!found || (num_t'(code[j]) - lo > best_hi - best_lo))) begin
                 found   = 1'b1;
                 best_lo = lo;
                 best_hi = num_t'(code[j]);
@@ -132,6 +148,24 @@ module fly_trn_eye_ref
       end
     end
   end
+
+  // a first re-centring sweep that passes at an end that can move writes nothing
+  always_comb begin
+    widen_lo = 1'b0;
+    widen_hi = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int i = 0; i < CH_BITS; i++) begin
+        for (int j = 0; j < CODES; j++) begin
+          if (cut && !final_sweep && part[c][i] && pass[0][j][c][i]) begin
+            if ((j == 0) && (code[j] != '0)) widen_lo = 1'b1;
+            if ((j + 1 == int'(points)) && (code[j] != CODE_W'(CODE_MAX))) widen_hi = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign again = widen_lo || widen_hi;
 
   // the first sweep whose narrowest bit in the group is widest
   int pick[NUM_CH][LANES];
@@ -167,10 +201,12 @@ module fly_trn_eye_ref
       for (int l = 0; l < LANES; l++) begin
         automatic int   s;
         automatic num_t low;
+        automatic num_t move;
         automatic num_t narrow;
         automatic logic any;
         s              = pick[c][l];
         low            = TOP;
+        move           = TOP;
         narrow         = NUM_TOP;
         any            = 1'b0;
         err_lane[c][l] = 1'b0;
@@ -180,6 +216,9 @@ module fly_trn_eye_ref
           if (part[c][i] && hit[s][c][i]) begin
             any = 1'b1;
             if (result[s][c][i] < low) low = result[s][c][i];
+            if (result[s][c][i] - num_t'(rd_dq[c][i]) < move) begin
+              move = result[s][c][i] - num_t'(rd_dq[c][i]);
+            end
           end
           if (part[c][i] && !hit[s][c][i]) err_lane[c][l] = 1'b1;
         end
@@ -193,23 +232,31 @@ module fly_trn_eye_ref
         for (int b = 0; b < LANE_BITS; b++) begin
           automatic int i;
           i = l * LANE_BITS + b;
-          bit_write[c][i] = !edge_mode && part[c][i] && hit[s][c][i];
+          bit_write[c][i] = !edge_mode && !cut && part[c][i] && hit[s][c][i];
           bit_value[c][i] = CODE_W'((field == F_RD_DQ) ? result[s][c][i] - low : result[s][c][i]);
         end
         if (edge_mode) begin
           lane_write[c][l] = part[c][l*LANE_BITS] && hit[s][c][l*LANE_BITS];
           lane_value[c][l] = CODE_W'(result[s][c][l*LANE_BITS]);
+        end else if (cut) begin
+          lane_write[c][l] = any && !again;
+          lane_value[c][l] = CODE_W'((move < 0) ? num_t'(0) : move);
         end else begin
           lane_write[c][l] = (field == F_RD_DQ) && any;
           lane_value[c][l] = CODE_W'(low);
         end
-        vref_write[c][l]  = vref_on && chs[c] && (lane_vref || (l == 0));
+        vref_write[c][l]  = vref_on && !cut && chs[c] && (lane_vref || (l == 0));
         vref_shown[c][l]  = (vref_on && chs[c]) ? vref[s] : '0;
         width_shown[c][l] = CODE_W'((narrow > TOP) ? TOP : narrow);
+        if (again) begin
+          err_lane[c][l]    = 1'b0;
+          vref_shown[c][l]  = '0;
+          width_shown[c][l] = '0;
+        end
         if (err_lane[c][l] && edge_mode) err_edge = 1'b1;
         if (err_lane[c][l] && !edge_mode) err_eye = 1'b1;
       end
-      result_ok[c]   = !edge_mode && part[c][0] && hit[pick[c][0]][c][0];
+      result_ok[c]   = !edge_mode && !again && part[c][0] && hit[pick[c][0]][c][0];
       result_code[c] = CODE_W'(result[pick[c][0]][c][0]);
     end
   end

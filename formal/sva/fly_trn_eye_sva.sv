@@ -23,6 +23,9 @@ module fly_trn_eye_sva
   input logic      [CODE_W-1:0]              min_width,
   input logic      [CODE_W-1:0]              edge_zeros,
   input logic      [CODE_W-1:0]              edge_offset,
+  input logic                                recenter,
+  input logic                                final_sweep,
+  input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq,
   input logic                                pt_valid,
   input logic      [CODE_W-1:0]              pt_code,
   input logic      [CODE_W-1:0]              pt_vref,
@@ -46,7 +49,9 @@ module fly_trn_eye_sva
   input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] eye_vref,
   input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] vref_best,
   input logic [ NUM_CH-1:0][CODE_W-1:0]             result,
-  input logic [ NUM_CH-1:0]                         result_ok
+  input logic [ NUM_CH-1:0]                         result_ok,
+  input logic                                       widen_lo,
+  input logic                                       widen_hi
 );
 
   default clocking cb @(posedge clk);
@@ -126,6 +131,9 @@ module fly_trn_eye_sva
   logic [NUM_CH-1:0][  LANES-1:0]             lane_write;
   logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] lane_value;
   logic [NUM_CH-1:0][  LANES-1:0]             vref_write;
+  logic                                       ref_widen_lo;
+  logic                                       ref_widen_hi;
+  logic                                       again;
   logic [NUM_CH-1:0][  LANES-1:0]             err_lane;
   logic                                       err_eye;
   logic                                       err_edge;
@@ -146,6 +154,9 @@ module fly_trn_eye_sva
     .min_width  (min_width),
     .edge_zeros (edge_zeros),
     .edge_offset(edge_offset),
+    .recenter   (recenter),
+    .final_sweep(final_sweep),
+    .rd_dq      (rd_dq),
     .sweeps     (frozen_sweeps),
     .points     (frozen_points),
     .code       (frozen_codes),
@@ -156,6 +167,8 @@ module fly_trn_eye_sva
     .lane_write (lane_write),
     .lane_value (lane_value),
     .vref_write (vref_write),
+    .widen_lo   (ref_widen_lo),
+    .widen_hi   (ref_widen_hi),
     .err_lane   (err_lane),
     .err_eye    (err_eye),
     .err_edge   (err_edge),
@@ -183,9 +196,11 @@ module fly_trn_eye_sva
   assign checking = closed && fits && !close_now;
   assign lane = code_index[LANE_W-1:0];
   assign value = code_value[CODE_W-1:0];
-  assign is_bit = (mode == MODE_EYE) && (code_field == field);
+  assign again = ref_widen_lo || ref_widen_hi;
+  assign is_bit = (mode == MODE_EYE) && !recenter && (code_field == field);
   assign is_lane  = (mode == MODE_EDGE) ? (code_field == field)
-                                        : (field == F_RD_DQ) && (code_field == F_RD_DQS);
+                  : recenter ? (code_field == F_RD_MOVE)
+                  : (field == F_RD_DQ) && (code_field == F_RD_DQS);
   assign is_vref = (mode == MODE_EYE) && (vref_field != F_NONE) && (code_field == vref_field);
 
   always_ff @(posedge clk) begin
@@ -226,7 +241,7 @@ module fly_trn_eye_sva
       held_width <= '0;
       held_vref  <= '0;
       held_known <= 1'b1;
-    end else if (done && (mode == MODE_EYE)) begin
+    end else if (done && (mode == MODE_EYE) && !(checking && again)) begin
       held_width <= width_shown;
       held_vref  <= vref_shown;
       held_known <= checking;
@@ -241,7 +256,7 @@ module fly_trn_eye_sva
     err_expected           = '0;
     err_expected[ERR_EYE]  = err_eye;
     err_expected[ERR_EDGE] = err_edge;
-    if (mode == MODE_EYE) begin
+    if ((mode == MODE_EYE) && !again) begin
       shown_ok = (eye_width == width_shown) && (eye_vref == vref_shown);
     end else begin
       shown_ok = !held_known || ((eye_width == held_width) && (eye_vref == held_vref));
@@ -251,8 +266,12 @@ module fly_trn_eye_sva
       if (ref_result_ok[c] && (result[c] != ref_result[c])) result_match = 1'b0;
     end
     status_ok = (seen_bit == bit_write) && (seen_lane == lane_write) && (seen_vref == vref_write)
-        && (eye_err == err_expected) && (eye_err_lane == err_lane) && shown_ok
-        && (vref_best == vref_shown) && result_match;
+        && (eye_err == err_expected) && (widen_lo == ref_widen_lo) && (widen_hi == ref_widen_hi);
+    if (!again) begin
+      status_ok &= (eye_err_lane == err_lane) && shown_ok && (vref_best == vref_shown) && result_match;
+    end else begin
+      status_ok &= shown_ok;
+    end
   end
 
   a_write_ref :

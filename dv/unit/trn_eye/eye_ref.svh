@@ -41,14 +41,21 @@ function automatic void ref_bit(input setup_t s, input point_t pts[$], input int
     int best_lo;
     int best_hi;
     int lo;
+    int lo_at;
     found = 1'b0;
     best_lo = 0;
     best_hi = 0;
     lo = 0;
+    lo_at = 0;
     for (int j = first_pt; j <= last_pt; j++) begin
       if (pts[j].pass[c][i]) begin
-        if ((j == first_pt) || !pts[j-1].pass[c][i]) lo = pts[j].code;
+        if ((j == first_pt) || !pts[j-1].pass[c][i]) begin
+          lo    = pts[j].code;
+          lo_at = j;
+        end
         if ((j == last_pt) || !pts[j+1].pass[c][i]) begin
+          // a re-centring run that touches an end of the sweep does not count
+          if (s.recenter && ((lo_at == first_pt) || (j == last_pt))) continue;
           if (!found || (pts[j].code - lo > best_hi - best_lo)) begin
             found   = 1'b1;
             best_lo = lo;
@@ -96,6 +103,21 @@ function automatic void ref_step(input setup_t s, input point_t pts[$], output r
       end
     end
   end
+
+  // a first re-centring sweep that passes at an end that can move is repeated wider
+  r.widen_lo = 1'b0;
+  r.widen_hi = 1'b0;
+  if (s.recenter && !s.final_sweep) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int i = 0; i < CH_BITS; i++) begin
+        if (!takes_part(s, c, i)) continue;
+        if (pts[0].pass[c][i] && (pts[0].code != 0)) r.widen_lo = 1'b1;
+        if (pts[pts.size()-1].pass[c][i] && (pts[pts.size()-1].code != CODE_MAX)) r.widen_hi = 1'b1;
+      end
+    end
+  end
+  r.writes.delete();
+  if (r.widen_lo || r.widen_hi) return;
 
   // the first sweep whose narrowest bit in the group is widest
   vref_on   = (s.mode == MODE_EYE) && (s.vref_field != F_NONE);
@@ -154,23 +176,29 @@ function automatic void ref_step(input setup_t s, input point_t pts[$], output r
   end
 
   // writes
-  r.writes.delete();
   for (int c = 0; c < NUM_CH; c++) begin
     if (!s.chs[c]) continue;
     for (int l = 0; l < LANES; l++) begin
       int k;
       int low;
+      int move;
       bit any;
-      k   = chosen[c][l];
-      low = CODE_MAX + 1;
-      any = 1'b0;
+      k    = chosen[c][l];
+      low  = CODE_MAX + 1;
+      move = CODE_MAX + 1;
+      any  = 1'b0;
       for (int b = 0; b < LANE_BITS; b++) begin
         int i;
         i = l * LANE_BITS + b;
         if (takes_part(s, c, i) && ok[k][c][i]) begin
           any = 1'b1;
           if (code[k][c][i] < low) low = code[k][c][i];
+          if (code[k][c][i] - s.rd_dq[c][i] < move) move = code[k][c][i] - s.rd_dq[c][i];
         end
+      end
+      if (s.recenter) begin
+        if (any) r.writes.push_back('{c, F_RD_MOVE, l, clamp_code(move)});
+        continue;
       end
       for (int b = 0; b < LANE_BITS; b++) begin
         int i;

@@ -17,6 +17,9 @@ module tb_trn_eye;
     int              min_width;
     int              edge_zeros;
     int              edge_offset;
+    bit              recenter;
+    bit              final_sweep;
+    int              rd_dq[NUM_CH][CH_BITS];
   } setup_t;
 
   typedef struct {
@@ -36,6 +39,8 @@ module tb_trn_eye;
 
   typedef struct {
     write_t                     writes[$];
+    bit                         widen_lo;
+    bit                         widen_hi;
     bit [NUM_CH-1:0][LANES-1:0] err_lane;
     bit                         err_eye;
     bit                         err_edge;
@@ -87,6 +92,14 @@ module tb_trn_eye;
   logic   [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] done_vref_best;
   logic   [ NUM_CH-1:0][CODE_W-1:0]             done_result;
   logic   [ NUM_CH-1:0]                         done_result_ok;
+  logic                                         done_widen_lo;
+  logic                                         done_widen_hi;
+  logic   [ NUM_CH-1:0][ LANES-1:0]             last_err_lane;
+  logic   [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] last_width;
+  logic   [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] last_vref;
+  logic   [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] last_vref_best;
+  logic   [ NUM_CH-1:0][CODE_W-1:0]             last_result;
+  logic   [ NUM_CH-1:0]                         last_result_ok;
   int                                           held_width     [NUM_CH] [LANES];
   int                                           held_vref      [NUM_CH] [LANES];
   setup_t                                       now_setup;
@@ -123,6 +136,8 @@ module tb_trn_eye;
         done_vref_best = u_eye_if.vref_best;
         done_result    = u_eye_if.result;
         done_result_ok = u_eye_if.result_ok;
+        done_widen_lo  = u_eye_if.widen_lo;
+        done_widen_hi  = u_eye_if.widen_hi;
       end else if (u_stat_if.eye_err !== '0) begin
         fail("error pulse outside done");
       end
@@ -156,6 +171,11 @@ module tb_trn_eye;
     u_eye_if.min_width   <= s.min_width[CODE_W-1:0];
     u_eye_if.edge_zeros  <= s.edge_zeros[CODE_W-1:0];
     u_eye_if.edge_offset <= s.edge_offset[CODE_W-1:0];
+    u_eye_if.recenter    <= s.recenter;
+    u_eye_if.final_sweep <= s.final_sweep;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int i = 0; i < CH_BITS; i++) u_eye_if.rd_dq[c][i] <= s.rd_dq[c][i][CODE_W-1:0];
+    end
   endtask
 
   // start and points at random spacing of two or more cycles, with junk pass vectors on channels
@@ -224,6 +244,22 @@ module tb_trn_eye;
       end
     end
     foreach (exp.writes[e]) fail($sformatf("missing write %s", show(exp.writes[e])));
+    if (done_widen_lo !== exp.widen_lo || done_widen_hi !== exp.widen_hi) begin
+      fail($sformatf("widen %b%b, expected %b%b", done_widen_lo, done_widen_hi, exp.widen_lo,
+                     exp.widen_hi));
+    end
+
+    // a sweep to be repeated wider shows nothing
+    if (exp.widen_lo || exp.widen_hi) begin
+      if (done_err !== '0) fail($sformatf("errors %b from a sweep to be repeated", done_err));
+      if (done_err_lane !== last_err_lane || done_width !== last_width || done_vref !== last_vref
+          || done_vref_best !== last_vref_best || done_result_ok !== last_result_ok
+          || done_result !== last_result) begin
+        fail("status changed by a sweep to be repeated");
+      end
+      steps_checked++;
+      return;
+    end
 
     // status at done
     if (done_err[ERR_EYE] !== exp.err_eye || done_err[ERR_EDGE] !== exp.err_edge) begin
@@ -276,6 +312,12 @@ module tb_trn_eye;
         end
       end
     end
+    last_err_lane  = done_err_lane;
+    last_width     = done_width;
+    last_vref      = done_vref;
+    last_vref_best = done_vref_best;
+    last_result    = done_result;
+    last_result_ok = done_result_ok;
     steps_checked++;
   endfunction
 
@@ -302,10 +344,16 @@ module tb_trn_eye;
     gap_max       = 3;
     rst_n         = 1'b0;
     idle_inputs();
-    apply_setup('{MODE_EYE, F_WR_DQ, F_NONE, 0, 0, 2'b11, 1, 0, 0, 0});
+    apply_setup(eye_setup(F_WR_DQ, F_NONE, 1, 0));
     u_eye_if.pt_code <= '0;
     u_eye_if.pt_vref <= '0;
     pass_drive <= '0;
+    last_err_lane  = '0;
+    last_width     = '0;
+    last_vref      = '0;
+    last_vref_best = '0;
+    last_result    = '0;
+    last_result_ok = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "trn_eye_random";
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -340,6 +388,9 @@ bind fly_trn_eye fly_trn_eye_sva u_sva (
   .min_width    (eye.min_width),
   .edge_zeros   (eye.edge_zeros),
   .edge_offset  (eye.edge_offset),
+  .recenter     (eye.recenter),
+  .final_sweep  (eye.final_sweep),
+  .rd_dq        (eye.rd_dq),
   .pt_valid     (eye.pt_valid),
   .pt_code      (eye.pt_code),
   .pt_vref      (eye.pt_vref),
@@ -359,5 +410,7 @@ bind fly_trn_eye fly_trn_eye_sva u_sva (
   .eye_vref     (stat.eye_vref),
   .vref_best    (eye.vref_best),
   .result       (eye.result),
-  .result_ok    (eye.result_ok)
+  .result_ok    (eye.result_ok),
+  .widen_lo     (eye.widen_lo),
+  .widen_hi     (eye.widen_hi)
 );

@@ -3,15 +3,39 @@
 function automatic setup_t eye_setup(input field_e field, input field_e vref_field, input int step,
                                      input int min_width);
   setup_t s;
-  s = '{MODE_EYE, field, vref_field, $urandom_range(0, 2), $urandom_range(0, 1), 2'b11, step,
-        min_width, 0, 0};
+  s.mode        = MODE_EYE;
+  s.field       = field;
+  s.vref_field  = vref_field;
+  s.sp          = $urandom_range(0, 2);
+  s.rank        = $urandom_range(0, 1);
+  s.chs         = 2'b11;
+  s.step        = step;
+  s.min_width   = min_width;
+  s.edge_zeros  = 0;
+  s.edge_offset = 0;
+  s.recenter    = 1'b0;
+  s.final_sweep = 1'b0;
+  foreach (s.rd_dq[c, i]) s.rd_dq[c][i] = $urandom_range(0, CODE_MAX);
   return s;
 endfunction
 
 function automatic setup_t edge_setup(input field_e field, input int zeros, input int offset);
   setup_t s;
-  s = '{MODE_EDGE, field, F_NONE, $urandom_range(0, 2), $urandom_range(0, 1), 2'b11, 1, 0, zeros,
-        offset};
+  s             = eye_setup(field, F_NONE, 1, 0);
+  s.mode        = MODE_EDGE;
+  s.edge_zeros  = zeros;
+  s.edge_offset = offset;
+  return s;
+endfunction
+
+// a re-centring sweep, with small trained deskew codes
+function automatic setup_t recenter_setup(input int step, input int min_width,
+                                          input bit final_sweep);
+  setup_t s;
+  s             = eye_setup(F_RD_DQ, F_NONE, step, min_width);
+  s.recenter    = 1'b1;
+  s.final_sweep = final_sweep;
+  foreach (s.rd_dq[c, i]) s.rd_dq[c][i] = $urandom_range(0, 12);
   return s;
 endfunction
 
@@ -330,6 +354,12 @@ task automatic test_reset();
       held_width[c][l] = 0;
       held_vref[c][l]  = 0;
     end
+    last_err_lane  = '0;
+    last_width     = '0;
+    last_vref      = '0;
+    last_vref_best = '0;
+    last_result    = '0;
+    last_result_ok = '0;
     ready_pct = 70;
     got.delete();
     begin
@@ -355,6 +385,101 @@ task automatic test_reset();
       check_step(s, pts);
     end
   end
+endtask
+
+// re-centring: runs cut at either end, narrow counted runs, moves below code 0
+task automatic test_recenter_cut();
+  point_t pts[$];
+  setup_t s;
+  add_sweep(pts, 40, 1, 40, 0, 1'b1);
+  for (int c = 0; c < NUM_CH; c++) begin
+    for (int i = 0; i < CH_BITS; i++) begin
+      case (i % 6)
+        // cut at the low end, with a shorter counted run inside
+        0: begin
+          pass_range(pts, c, i, 0, 20);
+          pass_range(pts, c, i, 24, 30);
+        end
+        // cut at the high end, with a shorter counted run inside
+        1: begin
+          pass_range(pts, c, i, 3, 9);
+          pass_range(pts, c, i, 14, 39);
+        end
+        // only cut runs: an eye error
+        2: begin
+          pass_range(pts, c, i, 0, 6);
+          pass_range(pts, c, i, 30, 39);
+        end
+        // passes everywhere: an eye error
+        3: pass_range(pts, c, i, 0, 39);
+        default: pass_range(pts, c, i, 5 + i % 4, 25 + c);
+      endcase
+    end
+  end
+  s = recenter_setup(1, 4, 1'b1);
+  run_step(s, pts);
+  s = recenter_setup(1, 8, 1'b1);
+  run_step(s, pts);
+
+  // deskew larger than the centre gives a position below 0
+  s = recenter_setup(1, 2, 1'b1);
+  foreach (s.rd_dq[c, i]) s.rd_dq[c][i] = 200 + i;
+  run_step(s, pts);
+
+  // a lane without a counted bit writes nothing
+  for (int j = 0; j < 40; j++) pts[j].pass[1][LANE_BITS+:LANE_BITS] = '1;
+  s = recenter_setup(2, 0, 1'b1);
+  run_step(s, pts);
+endtask
+
+// a first re-centring sweep that passes at an end asks for a wider one and shows nothing
+task automatic test_recenter_widen();
+  point_t pts[$];
+  setup_t s;
+
+  // a pass at the low end only, then the same codes as the final sweep
+  add_sweep(pts, 30, 1, 30, 0, 1'b1);
+  for (int i = 0; i < CH_BITS; i++) pass_range(pts, 0, i, 5, 15);
+  pass_range(pts, 1, 4, 0, 8);
+  s = recenter_setup(1, 3, 1'b0);
+  run_step(s, pts);
+  s.final_sweep = 1'b1;
+  run_step(s, pts);
+
+  // a pass at the high end only, with an eye in the other channel
+  pts.delete();
+  add_sweep(pts, 0, 3, 30, 0, 1'b1);
+  for (int i = 0; i < CH_BITS; i++) pass_range(pts, 1, i, 4, 12 + i % 3);
+  pass_range(pts, 0, 11, 20, 29);
+  s = recenter_setup(3, 6, 1'b0);
+  run_step(s, pts);
+
+  // both ends
+  pts.delete();
+  add_sweep(pts, 100, 1, 50, 0, 1'b1);
+  pass_range(pts, 0, 0, 0, 3);
+  pass_range(pts, 1, 17, 40, 49);
+  run_step(recenter_setup(1, 3, 1'b0), pts);
+
+  // ends already at the code range: cut, not repeated
+  pts.delete();
+  add_sweep(pts, 0, 1, 256, 0, 1'b1);
+  for (int c = 0; c < NUM_CH; c++) begin
+    for (int i = 0; i < CH_BITS; i++) begin
+      pass_range(pts, c, i, 0, 10);
+      pass_range(pts, c, i, 100 + i, 140 + c);
+      pass_range(pts, c, i, 250, 255);
+    end
+  end
+  run_step(recenter_setup(1, 8, 1'b0), pts);
+
+  // a channel outside the pass does not widen it
+  pts.delete();
+  add_sweep(pts, 60, 1, 30, 0, 1'b1);
+  for (int i = 0; i < CH_BITS; i++) pass_range(pts, 0, i, 6, 20);
+  s = recenter_setup(1, 3, 1'b0);
+  s.chs = 2'b01;
+  run_step(s, pts);
 endtask
 
 // random set-ups and eyes
@@ -412,7 +537,15 @@ task automatic test_random(input int steps);
     s.edge_offset = 0;
     s.min_width   = 0;
     s.vref_field  = F_NONE;
-    if ($urandom_range(0, 3) == 0) begin
+    s.recenter    = 1'b0;
+    s.final_sweep = 1'b0;
+    foreach (s.rd_dq[c, i]) s.rd_dq[c][i] = $urandom_range(0, 40);
+    if ($urandom_range(0, 4) == 0) begin
+      s.mode        = MODE_EYE;
+      s.field       = F_RD_DQ;
+      s.recenter    = 1'b1;
+      s.final_sweep = $urandom_range(0, 1);
+    end else if ($urandom_range(0, 3) == 0) begin
       s.mode        = MODE_EDGE;
       s.field       = ($urandom_range(0, 1) != 0) ? F_WR_DQS : F_GATE;
       s.edge_zeros  = $urandom_range(0, 6);
@@ -473,6 +606,8 @@ task automatic run_test(input string name);
     "trn_eye_split":      test_split();
     "trn_eye_abort":      test_abort();
     "trn_eye_reset":      test_reset();
+    "trn_eye_recenter_cut":   test_recenter_cut();
+    "trn_eye_recenter_widen": test_recenter_widen();
     "trn_eye_random":     test_random(60);
     default: fail($sformatf("unknown test %s", name));
   endcase
