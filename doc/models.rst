@@ -255,10 +255,13 @@ default CA and CS codes of 128 pass at any VrefCA. The read centres of a lane ar
 the write centres from 105 to 150, each bit within ``bit_skew`` codes of its lane, with widths of 28 to 40. Centres are whole codes and
 widths are even until drift moves them.
 
-The codes are taken from the rank of the command's ``cs`` in its command cycle. Each data bit whose code
-lies outside its eye is inverted in all sixteen beats of the burst, so every pattern fails on it. A read
-whose gate code lies more than ``gate_early`` codes before the strobe's arrival, or more than
-``gate_late`` after it, fails on every bit of the lane.
+The codes are taken from the rank of the command's ``cs`` in its command cycle. A write bit whose code lies
+outside its eye is stored inverted in all sixteen beats of the burst. A read bit whose position lies outside
+its eye is inverted in beat *i* of bit *b* when *i* + *b* is even, which is half of the beats. Every pattern
+fails on such a bit, and a bit that fails on both paths comes back inverted in the other half of the beats,
+so a read fault never restores what a write fault corrupted. A read whose gate code lies more than
+``gate_early`` codes before the strobe's arrival, or more than ``gate_late`` after it, fails on every bit of
+the lane.
 
 Write leveling and the gate are edge targets. The DRAM's CK as sampled by DQS is a square wave over the
 ``wr_dqs`` code, 1 from each rising edge for half the period. The seed puts the first rising edge between
@@ -269,16 +272,17 @@ The gate sample is 0 below the strobe's arrival code and 1 at and above it. Arri
 Drift
 -----
 
-Each die has a tDQS2DQ (400 to 450 ps from the seed). A die is the lane in byte mode, and lane 0's die in
-x16 mode. A change of its tDQS2DQ, by drift or by ``set_dqs2dq``, moves the write centres of its lanes by the
+Each die has a tDQS2DQ (400 to 450 ps from the seed). A die is the lane in byte mode, and lane 0's die in x16
+mode. A change of its tDQS2DQ, by drift or by ``set_dqs2dq``, moves the write centres of its lanes by the
 change over the set point's code delay (``code_ps``, by default 3.66, 7.32 and 14.65 ps), and the device's
-oscillator count follows the same tDQS2DQ. Any tDQS2DQ from 250 to 600 ps keeps the default write eyes
-within the code range at every set point. A change of count then needs a code change of K x (base - count) / 4096 with
-K = 4096 x 2 x tDQS2DQ\ :sup:`2` / (run time x ``code_ps``), which ``expected_k`` returns for the tDQS2DQ
-at the time of the call. Drift of tDQSCK, per channel and rank, moves the gate arrival. It moves DQ and DQS
-together, so by default the read centres stay where they are and the phase detector stays balanced. With
-``dqsck_moves_rd_eye`` set, the read centres also move by the same number of codes. Both drifts are linear at
-a programmed rate in ps per microsecond, and a new rate continues from the present value.
+oscillator count follows the same tDQS2DQ. Any tDQS2DQ from 250 to 600 ps keeps the default write eyes within
+the code range at every set point. The write centres move linearly with tDQS2DQ, so the offset that follows a
+die is its change of delay over ``code_ps``, and ``expected_delay`` returns the delay, in units of 1/16 ps,
+that the unit derives from the device's count for a given run time. Drift of tDQSCK, per channel and rank,
+moves the gate arrival. It moves DQ and DQS together, so by default the read centres stay where they are and
+the phase detector stays balanced. With ``dqsck_moves_rd_eye`` set, the read centres also move by the same
+number of codes. Both drifts are linear at a programmed rate in ps per microsecond, and a new rate continues
+from the present value.
 
 Votes and samples
 -----------------
@@ -363,6 +367,8 @@ Rule                     Violation
 ``ca_eye``               a DRAM command whose rank has its CA or CS code outside its eye
 ``code_in_flight``       a read code (``rd_dqs``, ``rd_dq``, ``rd_vref``, ``gate``) of a rank changes between
                          a read command of the rank and its last data cycle
+``wr_code_in_flight``    a write code (``wr_dq``) of a rank changes between a write command of the rank
+                         (WR, MWR or MPC 0x47) and its second write-data cycle
 ``bad_primitive``        a primitive with a ``cs`` that is not one-hot, or code 7
 ``bus_during_pll``       a command or data enable while the PLL moves, or data in flight when it starts
 ``pll_freq_changed``     ``pll_freq`` changed while ``pll_req`` is high
@@ -395,7 +401,7 @@ Truth                                                Returns
 ``dqs2dq_ps(c,r,d)``, ``dqsck_ps(c,r)``              tDQS2DQ now and the tDQSCK drift so far
 ``code_delay_ps(s)``                                 delay of one code
 ``expected_count(c,r,d,run_ns)``                     oscillator count for a run time
-``expected_k(c,r,d,run_ns,code_ps)``                 K of the die for its tDQS2DQ now
+``expected_delay(c,r,d,run_ns)``                     delay of the die's count for that run, 1/16 ps
 ``mr_value(c,r,fsp,ma)``, ``osc_value(c,r,d)``       device mode register and oscillator count
 ``count_of(rule)``, ``clear_counts()``               violations of one rule in all three models
 ==================================================== ============================================================
@@ -418,8 +424,8 @@ Knob                                                    Effect
 ``set_dqsck_moves_rd_eye(on)``                          whether tDQSCK drift moves the read centres (off)
 ``set_sample_latency(cycles)``, ``set_pll_cycles``      sample and PLL latencies
 ``set_gate_window(early, late, reference)``             gate margins (128 and 16) and ``gate_ref`` (0)
-``set_checks(ca_eye, code_stable)``                     turn the ``ca_eye`` and ``code_in_flight`` rules off
-``unit_reset()``                                        cut off the unit's reads in flight (see below)
+``set_checks(ca_eye, code_stable)``                     turn the ``ca_eye`` rule, or both code rules, off
+``unit_reset()``                                        cut off the unit's reads and writes in flight (see below)
 ``set_train_timing(rule, ns, nck)``                     limit of a device training rule on both channels
 ``fault_closed_eye(path,s,c,r,l,b)``                    one bit never passes
 ``fault_no_edge(kind,c,r,l)``                           write-leveling or gate samples stay 0
@@ -435,12 +441,15 @@ A testbench that instantiates ``trn_phy_env`` drives its clock with the period o
 connects the controller's handshake and calls ``unit_reset`` when ``trn_rst_n`` falls.
 
 A reset of the unit takes the sweep codes and the unit's read enables away at once, so every MRR, MPC 0x43
-and MPC 0x41 in flight at that moment is exempt from ``code_in_flight`` and ``rddata_en_missing``. A withdrawn
+and MPC 0x41 in flight at that moment is exempt from ``code_in_flight`` and ``rddata_en_missing``, and
+every MPC 0x47 from ``wr_code_in_flight`` and ``wrdata_en_missing``. So is a command of the unit sampled at
+the first clock edge with ``trn_rst_n`` low, because the reset takes effect at that edge. A withdrawn
 acknowledge also takes the sweep codes away at once, but the unit still raises the read enables that are due
 and takes the data. The model sees a withdrawal when ``mc_phyupd_ack`` falls and, in the last cycle with the acknowledge high,
 ``mc_phyupd_req`` was high or ``mc_rst_n`` was low. MRR, MPC 0x43 and MPC 0x41 issued up to and including the
-first cycle with the acknowledge low are then exempt from ``code_in_flight`` only. RD keeps both rules in every
-case, and so does a read of the unit issued later.
+first cycle with the acknowledge low are then exempt from ``code_in_flight`` only, and MPC 0x47 from
+``wr_code_in_flight``. RD, WR and MWR keep every rule in every case, and so does a read or write of the unit
+issued later.
 
 Self-tests
 ----------
@@ -456,20 +465,23 @@ Test                    Content
                         passes exactly inside its eye, and over as many codes as its width
 ``trn_model_write_eye`` FIFO write and read sweep of every bit at a Vref 8 codes off the best, the same checks
 ``trn_model_osc``       counts of two dies for a stop by MPC and by the MR23 timer, a stop of the idle
-                        oscillator, drift of one die, the write eye and K consistent with the count, x16
-                        lanes following die 0
+                        oscillator, drift of one die, the write eye and the offset from two measured delays
+                        consistent with the count, x16 lanes following die 0
 ``trn_model_edges``     write-leveling square wave and its first edges, gate sample against the arrival
 ``trn_model_cbt``       echo against the CA eye at a VrefCA off the best, MR12 written by CBT_VREF, CS outside
                         its eye
 ``trn_model_mission``   write and read back, votes late and early, one failing read bit and one failing
-                        write bit, no votes for read calibration
+                        write bit, a bit failing on both paths that does not come back restored, no votes
+                        for read calibration
 ``trn_model_drift``     tDQSCK drift moves the gate arrival at two set points and leaves the read centres,
                         which follow it only with the knob set
 ``trn_model_pll``       move, clock period and latencies at set point 1, request for the present set point,
                         stuck PLL
 ``trn_model_faults``    closed eye, dropped reads and samples, no gate edge, forced counts
 ``trn_model_timing``    one planted fault per rule: ``rfc_ab``, ``rp_ab``, ``mrd``, ``osco``, ``osc_state``,
-                        ``wl_entry``, ``wl_state``, ``cbt_entry``, ``fifo_state``. Withdrawals, one of them
+                        ``wl_entry``, ``wl_state``, ``cbt_entry``, ``fifo_state``. A write code moved under a
+                        WR counts once, and moved after its last data cycle or under an MPC 0x47 cut by a
+                        reset of the unit it counts nothing. Withdrawals, one of them
                         by a controller reset, with a read in flight whose gate code moves. Reads of the unit
                         issued up to the first cycle with the acknowledge low count nothing. A dropped read
                         enable, a RD, a read of the unit issued one cycle later and one still in flight at the

@@ -317,8 +317,8 @@ module trn_phy_env
     return u_phy.expected_count(c, r, d, run_ns);
   endfunction
 
-  function automatic int expected_k(int c, int r, int d, real run_ns, real code);
-    return u_phy.expected_k(c, r, d, run_ns, code);
+  function automatic int expected_delay(int c, int r, int d, real run_ns);
+    return u_phy.expected_delay(c, r, d, run_ns);
   endfunction
 
   // device state

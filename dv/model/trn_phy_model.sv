@@ -225,6 +225,7 @@ module trn_phy_model
   logic [CHUNK_W-1:0] wr_buffer[CHANNELS];
   logic [CHUNK_STRB_W-1:0] wr_buffer_mask[CHANNELS];
   flight_t inflight[CHANNELS][$];
+  flight_t wr_inflight[CHANNELS][$];
   burst_t rd_current[CHANNELS];
   logic [LANES-1:0][LANE_BITS-1:0] rd_fail[CHANNELS];
   bit rd_drop[CHANNELS];
@@ -234,6 +235,7 @@ module trn_phy_model
   logic phyupd_req_q;
   logic phyupd_ack_q;
   longint unsigned withdraw_end;
+  longint unsigned reset_edge = 64'hffff_ffff_ffff_ffff;
 
   pll_state_e pll_state;
   logic [SP_W-1:0] pll_target;
@@ -514,11 +516,15 @@ module trn_phy_model
     return int'(count);
   endfunction
 
-  // code change per count at a base count b is run / (2 b^2) ps, so K = 2^12 x 2 t^2 / (run x code)
-  function automatic int expected_k(int c, int r, int d, real run_ns, real code);
-    real t;
-    t = dqs2dq_ps(c, r, d);
-    return int'(4096.0 * 2.0 * t * t / (run_ns * 1000.0 * code) + 0.5);
+  // delay that a count over run_ns stands for, run / (2 count) in 1/16 ps, truncated and saturated
+  function automatic int expected_delay(int c, int r, int d, real run_ns);
+    int  count;
+    real delay;
+    count = expected_count(c, r, d, run_ns);
+    if (count == 0) return 65535;
+    delay = $floor(run_ns * 8000.0 / real'(count));
+    if (delay > 65535.0) return 65535;
+    return int'(delay);
   endfunction
 
   // knobs
@@ -719,6 +725,7 @@ module trn_phy_model
       returns[c].delete();
       samples[c].delete();
       inflight[c].delete();
+      wr_inflight[c].delete();
     end
   endfunction
 
@@ -744,7 +751,7 @@ module trn_phy_model
     first.sp = sp;
     first.mission = mission;
     first.dropped = 1'b0;
-    first.cut = 1'b0;
+    first.cut = !mission && cycle == reset_edge;
     first.codes = live_codes(c, r);
     second = first;
     second.due = first.due + 1;
@@ -760,7 +767,7 @@ module trn_phy_model
       flight.last = second.due + longint'(sp_rdlat[sp]);
       flight.rank = 8'(r);
       flight.codes = first.codes;
-      flight.reported = 1'b0;
+      flight.reported = first.cut;
       flight.mission = mission;
       inflight[c].push_back(flight);
     end else begin
@@ -769,6 +776,13 @@ module trn_phy_model
       end
       wr_due[c].push_back(first);
       wr_due[c].push_back(second);
+      flight.issued = cycle;
+      flight.last = second.due;
+      flight.rank = 8'(r);
+      flight.codes = first.codes;
+      flight.reported = first.cut;
+      flight.mission = mission;
+      wr_inflight[c].push_back(flight);
     end
   endfunction
 
@@ -912,7 +926,7 @@ module trn_phy_model
       end
       wr_buffer[c][AXI_DATA_W*beat.second+:AXI_DATA_W] = phy_wrdata[c];
       wr_buffer_mask[c][AXI_STRB_W*beat.second+:AXI_STRB_W] = phy_wrdata_mask[c];
-    end else begin
+    end else if (!beat.cut) begin
       violation("wrdata_en_missing", c, $sformatf(
                 "phy_wrdata_en low in beat %0d of a write", beat.second));
     end
@@ -942,6 +956,12 @@ module trn_phy_model
     dev_wr_valid[c] <= 1'b1;
     dev_wr_data[c]  <= wr_buffer[c];
     dev_wr_mask[c]  <= wr_buffer_mask[c];
+  endfunction
+
+  // A failing read bit is flipped in alternate beats and a failing write bit in every beat, so that a bit
+  // that fails on both paths still comes back wrong instead of restored.
+  function automatic bit read_flip(int beat_index, int b);
+    return ((beat_index + b) % 2) == 0;
   endfunction
 
   // fail mask and votes of a read burst, from its codes and the eyes now
@@ -1014,11 +1034,14 @@ module trn_phy_model
     answer.data = rd_current[c].data[AXI_DATA_W*beat.second+:AXI_DATA_W];
     answer.dmi  = rd_current[c].dmi[DMI_W*beat.second+:DMI_W];
     for (int k = 0; k < AXI_STRB_W; k++) begin
+      int beat_index;
+      beat_index = BEATS * int'(beat.second) + k / LANES;
       for (int b = 0; b < LANE_DQ; b++) begin
-        if (rd_fail[c][k%LANES][b]) answer.data[8*k+b] = ~answer.data[8*k+b];
+        if (rd_fail[c][k%LANES][b] && read_flip(beat_index, b)) answer.data[8*k+b] = ~answer.data[8*k+b];
       end
       byte_index = k;
-      if (rd_fail[c][k%LANES][LANE_DQ]) answer.dmi[byte_index] = ~answer.dmi[byte_index];
+      if (rd_fail[c][k%LANES][LANE_DQ] && read_flip(beat_index, LANE_DQ))
+        answer.dmi[byte_index] = ~answer.dmi[byte_index];
     end
     if (!phy_rddata_en[c]) begin
       if (!beat.cut)
@@ -1029,15 +1052,24 @@ module trn_phy_model
     end
   endfunction
 
-  // A reset of the unit drops its sweep codes and read enables at once, which cuts off its reads in flight.
-  // Mission reads (RD) belong to the controller and keep every check.
+  // A reset of the unit drops its sweep codes, read enables and write data at once, which cuts off its reads
+  // and writes in flight. A command of the unit still sampled at the first edge of the reset is cut as well,
+  // because the reset takes effect at that edge. Mission reads and writes belong to the controller and keep
+  // every check.
   function automatic void unit_reset();
+    reset_edge = cycle;
     for (int c = 0; c < CHANNELS; c++) begin
       for (int i = 0; i < rd_due[c].size(); i++) begin
         if (!rd_due[c][i].mission) rd_due[c][i].cut = 1'b1;
       end
+      for (int i = 0; i < wr_due[c].size(); i++) begin
+        if (!wr_due[c][i].mission) wr_due[c][i].cut = 1'b1;
+      end
       for (int i = 0; i < inflight[c].size(); i++) begin
         if (!inflight[c][i].mission) inflight[c][i].reported = 1'b1;
+      end
+      for (int i = 0; i < wr_inflight[c].size(); i++) begin
+        if (!wr_inflight[c][i].mission) wr_inflight[c][i].reported = 1'b1;
       end
     end
   endfunction
@@ -1069,6 +1101,23 @@ module trn_phy_model
         violation(
             "code_in_flight", c, $sformatf(
             "a read code of rank %0d changed while its read was in flight", inflight[c][i].rank));
+      end
+    end
+  endfunction
+
+  // a write code of the rank must hold from the write command to its last data cycle
+  function automatic void check_write_flight(int c);
+    rank_code_t now_codes;
+    while (wr_inflight[c].size() != 0 && wr_inflight[c][0].last < cycle) void'(wr_inflight[c].pop_front());
+    if (!code_check) return;
+    for (int i = 0; i < wr_inflight[c].size(); i++) begin
+      if (wr_inflight[c][i].reported) continue;
+      if (!wr_inflight[c][i].mission && wr_inflight[c][i].issued < withdraw_end) continue;
+      now_codes = live_codes(c, int'(wr_inflight[c][i].rank));
+      if (now_codes.wr_dq != wr_inflight[c][i].codes.wr_dq) begin
+        wr_inflight[c][i].reported = 1'b1;
+        violation("wr_code_in_flight", c, $sformatf(
+                  "a write code of rank %0d changed while its write was in flight", wr_inflight[c][i].rank));
       end
     end
   endfunction
@@ -1126,6 +1175,7 @@ module trn_phy_model
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         check_flight(c);
+        check_write_flight(c);
         if (phy_cmd_valid[c] === 1'b1) command(c);
         else if ($isunknown(phy_cmd_valid[c]))
           violation("unknown_field", c, "phy_cmd_valid unknown");

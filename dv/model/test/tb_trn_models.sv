@@ -546,8 +546,10 @@ module tb_trn_models;
     int count0;
     int count1;
     int base;
-    int k;
+    int scale;
     int change;
+    longint delay0;
+    longint delay1;
     int c;
     int r;
     c = 1;
@@ -598,9 +600,9 @@ module tb_trn_models;
     base = count0;
 
     // drift of 5 ps per us on die 0 only
-    k = u_env.expected_k(c, r, 0, run_ns, u_env.code_delay_ps(0));
-    check(k == int'(4096.0 * 2.0 * 300.0 * 300.0 / (run_ns * 1000.0 * u_env.code_delay_ps(0
-          )) + 0.5), $sformatf("K %0d for 300 ps", k));
+    delay0 = longint'($floor(run_ns * 8000.0 / real'(base)));
+    check(u_env.expected_delay(c, r, 0, run_ns) == int'(delay0), $sformatf(
+          "measured delay %0d for 300 ps, expected %0d", u_env.expected_delay(c, r, 0, run_ns), delay0));
     t0 = u_env.wr_centre(0, c, r, 0, 2);
     t1 = u_env.wr_centre(0, c, r, 1, 2);
     t_set = $realtime / 1.0us;
@@ -623,15 +625,16 @@ module tb_trn_models;
           ) < 0.001, $sformatf("write eye moved %0.2f codes", moved));
     check(u_env.wr_centre(0, c, r, 1, 2) == t1, "lane 1 write eye moved with die 0");
 
-    // the unit's correction from the base count lands on the moved eye
+    // the unit's offset from the two measured delays lands on the moved eye
     moved  = u_env.wr_centre(0, c, r, 0, 2) - t0;
-    change = (k * (base - count0)) >>> K_FRAC;
+    delay1 = longint'($floor(run_ns * 8000.0 / real'(count0)));
+    scale  = int'(4096.0 / u_env.code_delay_ps(0) + 0.5);
+    change = int'((longint'(scale) * (delay1 - delay0) + 64'sd32768) >>> 16);
     check(absolute(real'(change) - moved) <= 1.5, $sformatf(
-          "correction %0d codes for K %0d, base %0d, count %0d, eye moved %0.2f",
+          "offset %0d codes for delays %0d and %0d (1/16 ps), eye moved %0.2f",
           change,
-          k,
-          base,
-          count0,
+          delay0,
+          delay1,
           moved
           ));
     check(u_env.expected_count(c, r, 1, run_ns) == count1,
@@ -818,15 +821,15 @@ module tb_trn_models;
     end
     centre_codes(0);
 
-    // a read bit outside the eye comes back inverted
+    // a read bit outside the eye comes back flipped in alternate beats
     rd_dq_code[c][r][1][4] = CODE_W'(int'(u_env.rd_centre(0, c, r, 1, 4) + u_env.rd_width(
                                           0, c, r, 1, 4, int'(rd_vref_code[c][r][1]))));
     send(c, CMD_RD, r, 0, 0, 3'd0, 2, 100, 5);
     read_enables(c);
     take_read(c, got, ok);
     for (int i = 0; i < 16; i++) begin
-      check(got.data[8*(2*i+1)+4] == ~data.data[8*(2*i+1)+4],
-            "read bit outside the eye not inverted");
+      check(got.data[8*(2*i+1)+4] == (data.data[8*(2*i+1)+4] ^ ((i + 4) % 2 == 0)),
+            $sformatf("read bit outside the eye wrong in beat %0d", i));
       got.data[8*(2*i+1)+4] = data.data[8*(2*i+1)+4];
     end
     check(got.data == data.data, "other bits corrupted by one failing read bit");
@@ -843,6 +846,17 @@ module tb_trn_models;
     take_read(c, got, ok);
     for (int i = 0; i < 16; i++) begin
       check(got.data[8*(2*i)+6] == ~data.data[8*(2*i)+6], "write bit outside the eye not inverted");
+    end
+
+    // the same bit outside its read eye as well must not come back restored
+    rd_dq_code[c][r][0][6] = CODE_W'(int'(u_env.rd_centre(0, c, r, 0, 6) + u_env.rd_width(
+                                          0, c, r, 0, 6, int'(rd_vref_code[c][r][0]))));
+    send(c, CMD_RD, r, 0, 0, 3'd0, 2, 100, 6);
+    read_enables(c);
+    take_read(c, got, ok);
+    for (int i = 0; i < 16; i++) begin
+      check(got.data[8*(2*i)+6] == (data.data[8*(2*i)+6] ^ ((i + 6) % 2 != 0)),
+            $sformatf("bit outside its write and read eyes wrong in beat %0d", i));
     end
     centre_codes(0);
     wait_cycles(SETTLE);
@@ -1136,6 +1150,44 @@ module tb_trn_models;
     plant("code_in_flight", in_flight + 2);
   endtask
 
+  // only the change inside the burst counts, and a write of the unit cut by its reset is exempt
+  task automatic write_code_moves(int c, int r);
+    chunk_t data;
+    int earlier;
+    earlier = u_env.count_of("wr_code_in_flight");
+    data = random_chunk();
+    data.dmi = '0;
+    send(c, CMD_ACT, r, 0, 0, 3'd0, 2, 100, 0);
+    wait_cycles(8);
+    send(c, CMD_WR, r, 0, 0, 3'd0, 2, 100, 7);
+    write_beats(c, data);
+    @(negedge clk);
+    wr_dq_code[c][r][1][2] = wr_dq_code[c][r][1][2] + 8'd1;
+    wait_cycles(SETTLE);
+    plant("wr_code_in_flight", earlier);
+    centre_codes(0);
+    wait_cycles(2);
+
+    send(c, CMD_WR, r, 0, 0, 3'd0, 2, 100, 8);
+    write_beats(c, data);
+    wait_cycles(int'(sp_wrlat[sp]) + 1);
+    wr_dq_code[c][r][1][2] = wr_dq_code[c][r][1][2] + 8'd1;
+    wait_cycles(SETTLE);
+    check(u_env.count_of("wr_code_in_flight") == earlier + 1, "a code change after the last write data counted");
+    centre_codes(0);
+    send(c, CMD_PREAB, r);
+    wait_cycles(SETTLE);
+
+    send(c, CMD_MPC, r, 0, MPC_WR_FIFO);
+    write_beats(c, data);
+    u_env.unit_reset();
+    wr_dq_code[c][r][0][0] = wr_dq_code[c][r][0][0] + 8'd1;
+    wait_cycles(SETTLE);
+    check(u_env.count_of("wr_code_in_flight") == earlier + 1, "a code change under a write cut by a reset counted");
+    centre_codes(0);
+    wait_cycles(2);
+  endtask
+
   task automatic test_timing();
     chunk_t got;
     logic [7:0] byte0;
@@ -1220,10 +1272,13 @@ module tb_trn_models;
     fifo_read(1, 1, got, ok);
     plant("fifo_state", earlier);
 
+    // write code moved under a write burst, then right after its last data cycle
+    write_code_moves(c, r);
+
     // withdrawn acknowledges
     withdrawals(c, r);
 
-    check(violations == total + 13, $sformatf("%0d violations, 13 planted", violations - total));
+    check(violations == total + 14, $sformatf("%0d violations, 14 planted", violations - total));
     u_env.clear_counts();
   endtask
 
