@@ -13,8 +13,25 @@
     trn_write(R_LANE_ERR, 32'hffff_ffff);
     start = cycle;
     t0 = $realtime;
+    take_counts();
+    training_now = 1;
     trn_command(CMD_START);
     trn_wait_low(ST_BUSY, 8_000_000, $sformatf("training of set point %0d", target), 256);
+    training_now = 0;
+    if (rounds_applied < tb_sys.win_len.size()) rounds_applied = tb_sys.win_len.size();
+
+    // a write-eye result takes the present delay as its reference, and BASE then measures both
+    if (steps[STEP_WREYE]) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          for (int l = 0; l < LANES; l++) begin
+            ref_d0[target][c][r][l] = ref_measured[c][r][l] ? ref_d[c][r][l] : 0;
+            ref_in_use[c][r][l] = 0;
+          end
+        end
+      end
+    end
+    take_counts();
     trn_read(R_IRQ_STATUS, st);
     trn_read(R_LANE_ERR, lane_err);
     if (!st[IRQ_EV0+EV_DONE]) tb_error($sformatf("training of set point %0d steps %b: no DONE", target, steps));
@@ -48,10 +65,10 @@
   endfunction
 
   // trained codes of one rank against the channel model's truth
-  task automatic check_trained(int s, int c, int r, logic [NUM_STEPS-1:0] steps, rank_codes_t got,
+  task automatic check_trained(int s, int c, int r, logic [NUM_STEPS-1:0] steps, tb_codes_t got,
                                real tolerance = 1.0);
     string at;
-    sweep_t sw;
+    tb_sweep_t sw;
     int vrefs[$];
     real widths[int];
     at = $sformatf("sp%0d ch%0d rank %0d", s, c, r);
@@ -101,9 +118,12 @@
       end
       if (steps[STEP_BASE]) begin
         int device_count;
+        longint want;
         device_count = int'(tb_sys.u_phy.osc_value(c, r, cfg.byte_mode ? l : 0));
-        if (int'(got.base[l]) != device_count)
-          tb_error($sformatf("%s lane %0d base count %0d, the device's count %0d", at, l, got.base[l], device_count));
+        want = osc_delay(s, device_count);
+        if (longint'(got.d0[l]) != want)
+          tb_error($sformatf("%s lane %0d d0 %0d, %0d from the device's count %0d", at, l, got.d0[l], want,
+                             device_count));
       end
     end
     if (steps[STEP_WREYE]) begin
@@ -126,8 +146,8 @@
 
   // train one set point's steps and check every trained rank, at the ports too when it is active
   task automatic train_and_check(int s, logic [NUM_STEPS-1:0] steps);
-    rank_codes_t got;
-    rank_codes_t seen;
+    tb_codes_t got;
+    tb_codes_t seen;
     logic [31:0] st;
     train(s, steps);
     trn_read(R_STATUS, st);
@@ -137,7 +157,6 @@
         read_rank(s, c, r, got);
         check_trained(s, c, r, steps, got);
         trained[s][c][r] = got;
-        if (steps[STEP_BASE]) for (int d = 0; d < 2; d++) trained_ps[s][c][r][d] = tb_sys.u_phy.dqs2dq_ps(c, r, d);
         if (steps[STEP_CBT]) mr12[s][c][r] = got.vref_ca;
         if (steps[STEP_WREYE]) mr14[s][c][r] = got.vref_dq;
         if (int'(st[9:8]) == s) begin
@@ -151,29 +170,94 @@
     end
   endtask
 
-  // k of every lane from its base count, through the code window
-  task automatic set_k(int s);
-    logic [63:0] w;
-    real run_ps;
-    real code_ps;
-    run_ps = real'(cfg.sp[s].osc_run) * real'(PERIOD_PS[s]);
-    code_ps = tb_sys.u_phy.code_delay_ps(s);
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!cfg.ranks[r]) continue;
-        win_read(s, c, r, W_DIE, w);
-        for (int l = 0; l < LANES; l++) begin
-          real base;
-          int k;
-          base = real'(w[32*l+:16]);
-          k = (base > 0.0) ? int'(4096.0 * run_ps / (2.0 * base * base * code_ps) + 0.5) : 0;
-          if (k > 65535) k = 65535;
-          w[32*l+16+:16] = 16'(k);
+  // measured delay of a count in 1/16 ps, R / (2 x count) with R the set point's OSC_PS
+  function automatic longint osc_delay(int s, int count);
+    longint m;
+    if (count <= 0) return 0;
+    m = (longint'(cfg.sp[s].osc_ps) * 8) / longint'(count);
+    return m > 64'hffff ? 64'hffff : m;
+  endfunction
+
+  // offset in codes of a drift value against its reference, both in 1/16 ps
+  function automatic int offset_codes(int s, longint value, longint reference);
+    longint product;
+    product = (longint'(cfg.sp[s].code_scale) * (value - reference) + (longint'(1) << 15)) >>> 16;
+    return product < -256 ? -256 : product > 255 ? 255 : int'(product);
+  endfunction
+
+  function automatic int write_offset(int s, int c, int r, int l);
+    if (ref_d0[s][c][r][l] == 0) return 0;
+    return offset_codes(s, ref_d[c][r][l], ref_d0[s][c][r][l]);
+  endfunction
+
+  function automatic longint abs_long(longint x);
+    return x < 0 ? -x : x;
+  endfunction
+
+  // Every count of a round taken so far goes through the round's rules, by default those of rounds whose
+  // offsets are applied. A count read in a training start belongs to the BASE step.
+  function automatic void take_counts(int windows = -1);
+    if (windows < 0) windows = rounds_applied;
+    while (counts_taken < count_reads.size() && count_reads[counts_taken].window < windows) begin
+      count_read_t e;
+      e = count_reads[counts_taken++];
+      for (int l = 0; l < LANES; l++) begin
+        int count;
+        longint m;
+        longint limit;
+        count = int'(e.count[cfg.byte_mode ? l : 0]);
+        round_ps[e.ch][e.rank][l] = e.dqs2dq_ps[cfg.byte_mode ? l : 0];
+        if (count == 0 || count == 'hffff) continue;
+        m = osc_delay(e.sp, count);
+        limit = 16 * longint'(cfg.osc_limit);
+        if (e.base) begin
+          ref_d[e.ch][e.rank][l] = m;
+          ref_d0[e.sp][e.ch][e.rank][l] = m;
+          ref_measured[e.ch][e.rank][l] = 1;
+          ref_held[e.ch][e.rank][l] = 0;
+          ref_in_use[e.ch][e.rank][l] = 0;
+          continue;
         end
-        win_write(s, c, r, W_DIE, w);
+        if (!ref_measured[e.ch][e.rank][l] || abs_long(m - ref_d[e.ch][e.rank][l]) <= limit) begin
+          ref_d[e.ch][e.rank][l] = m;
+          ref_measured[e.ch][e.rank][l] = 1;
+          ref_held[e.ch][e.rank][l] = 0;
+        end else if (ref_held[e.ch][e.rank][l] && abs_long(m - ref_candidate[e.ch][e.rank][l]) <= limit) begin
+          ref_d[e.ch][e.rank][l] = m;
+          ref_held[e.ch][e.rank][l] = 0;
+        end else begin
+          ref_candidate[e.ch][e.rank][l] = m;
+          ref_held[e.ch][e.rank][l] = 1;
+          continue;
+        end
+
+        // a new offset is taken only when it moves by the threshold
+        begin
+          int computed;
+          int threshold;
+          computed = write_offset(e.sp, e.ch, e.rank, l);
+          threshold = cfg.osc_threshold == 0 ? 1 : int'(cfg.osc_threshold);
+          if (computed - ref_in_use[e.ch][e.rank][l] >= threshold || ref_in_use[e.ch][e.rank][l] - computed >= threshold)
+            ref_in_use[e.ch][e.rank][l] = computed;
+        end
       end
     end
-  endtask
+  endfunction
+
+  // a load computes the offsets of the new set point with no threshold, once for each change
+  function automatic void load_offsets(int s);
+    if (changes_loaded == changes) return;
+    changes_loaded = changes;
+    take_counts(load_rounds);
+    for (int c = 0; c < NUM_CH; c++)
+      for (int r = 0; r < NUM_RANKS; r++)
+        for (int l = 0; l < LANES; l++) ref_in_use[c][r][l] = write_offset(s, c, r, l);
+  endfunction
+
+  // tracked write code of one bit of the active set point
+  function automatic int want_wr_dq(int s, int c, int r, int l, int b);
+    return sat_code(int'(trained[s][c][r].wr_dq[l][b]) + ref_in_use[c][r][l]);
+  endfunction
 
   // controller switch from the request port, answered on the response port
   task automatic switch_to(int sp, output longint duration, output bit abort);
@@ -196,7 +280,10 @@
     abort = tb_sys.fc_rsp_abort;
     duration = cycle - start;
     if (abort) tb_error($sformatf("switch to set point %0d aborted", sp));
-    else active_sp = sp;
+    else begin
+      active_sp = sp;
+      load_offsets(sp);
+    end
     @(posedge tb_sys.clk);
     if (int'(tb_sys.clock_sp) != sp && !abort) tb_error($sformatf("clock at set point %0d after the switch to %0d",
                                                                   tb_sys.clock_sp, sp));

@@ -79,12 +79,14 @@
   // oscillator run as the device sees it, start to stop on channel 0
   longint osc_start_at = -1;
   longint osc_runs[$];
+  int     osc_run_sp[$];
 
   always @(posedge clk) begin
     if (phy_cmd_valid[0] === 1'b1 && phy_prim[0] == '0 && phy_cmd[0] == CMD_MPC) begin
       if (phy_op[0] == MPC_OSC_START) osc_start_at = cycle;
       if (phy_op[0] == MPC_OSC_STOP && osc_start_at >= 0) begin
         osc_runs.push_back(cycle - osc_start_at);
+        osc_run_sp.push_back(int'(clock_sp));
         osc_start_at = -1;
       end
     end
@@ -213,4 +215,42 @@
         end
       end
     end
+  end
+
+  // A write offset is applied only with no write burst in flight on its channel, from the write-type command
+  // through its second data cycle. The codes change at the outputs one cycle after the offset is taken.
+  int     wr_owed[NUM_CH];
+  longint wr_last_cmd[NUM_CH];
+  bit     wr_busy_q[NUM_CH];
+  bit     wr_mission_q = 1'b0;
+  int     wr_code_changes = 0;
+  bit     show_wr_codes = $test$plusargs("SHOW_WR_CODES");
+  logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][LANE_BITS-1:0][CODE_W-1:0] wr_code_q;
+
+  always @(posedge clk) begin
+    bit mission;
+    mission = rst_n === 1'b1 && trn_rst_n === 1'b1 && mc_phyupd_ack !== 1'b1 && ack_low_cycles >= 2
+              && mc_init_complete === 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      bit write_cmd;
+      bit busy;
+      write_cmd = phy_cmd_valid[c] === 1'b1 && phy_prim[c] == '0
+                  && (phy_cmd[c] inside {CMD_WR, CMD_MWR} || (phy_cmd[c] == CMD_MPC && phy_op[c] == MPC_WR_FIFO));
+      if (write_cmd) wr_last_cmd[c] = cycle;
+      if (rst_n !== 1'b1 || trn_rst_n !== 1'b1 || cycle - wr_last_cmd[c] > 64) wr_owed[c] = 0;
+      busy = write_cmd || wr_owed[c] > 0;
+      if (write_cmd) wr_owed[c] += 2;
+      if (phy_wrdata_en[c] === 1'b1 && wr_owed[c] > 0) wr_owed[c]--;
+      if (show_wr_codes && phy_wr_dq_code[c] !== wr_code_q[c])
+        $display("%0d: ch%0d write codes change, lane 0 bit 0 of rank 0 %0d to %0d, ack %b, complete %b, burst %b",
+                 cycle, c, wr_code_q[c][0][0][0], phy_wr_dq_code[c][0][0][0], mc_phyupd_ack, mc_init_complete,
+                 wr_busy_q[c]);
+      if (mission && wr_mission_q && phy_wr_dq_code[c] !== wr_code_q[c]) begin
+        wr_code_changes++;
+        if (wr_busy_q[c]) tb_error($sformatf("ch%0d write codes changed under a write burst", c));
+      end
+      wr_busy_q[c] = busy;
+      wr_code_q[c] = phy_wr_dq_code[c];
+    end
+    wr_mission_q = mission;
   end

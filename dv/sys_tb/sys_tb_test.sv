@@ -6,7 +6,7 @@ module sys_tb_test;
   import trn_phy_pkg::*;
 
   string       test_name;
-  trn_cfg_t    cfg;
+  tb_cfg_t    cfg;
   int unsigned model_seed;
   longint      watchdog_cycles;
   int          sent;
@@ -26,10 +26,85 @@ module sys_tb_test;
   logic [7:0] mr14[NUM_SP][NUM_CH][NUM_RANKS];
 
   // training results as the unit reported them, per set point
-  rank_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
-  real         trained_ps[NUM_SP][NUM_CH][NUM_RANKS][2];
+  tb_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
   longint      train_cycles[NUM_SP];
   real         train_us[NUM_SP];
+  bit          training_now;
+
+  // reference drift state, in 1/16 ps, from the device's counts and the rules of the oscillator rounds
+  longint      ref_d[NUM_CH][NUM_RANKS][LANES];
+  bit          ref_measured[NUM_CH][NUM_RANKS][LANES];
+  longint      ref_candidate[NUM_CH][NUM_RANKS][LANES];
+  bit          ref_held[NUM_CH][NUM_RANKS][LANES];
+  longint      ref_d0[NUM_SP][NUM_CH][NUM_RANKS][LANES];
+  real         round_ps[NUM_CH][NUM_RANKS][LANES];
+  int          ref_in_use[NUM_CH][NUM_RANKS][LANES];
+  int          counts_taken;
+
+  // oscillator counts as the unit reads them, at its MRR of MR18
+  typedef struct {
+    int         ch;
+    int         rank;
+    int         sp;
+    bit         base;
+    logic [15:0] count[DIES];
+    real        dqs2dq_ps[DIES];
+    int         window;
+  } count_read_t;
+
+  count_read_t count_reads[$];
+
+  // The interrupt is enabled for the ROUND event alone, and each event is acknowledged at once. A round's
+  // counts may be taken once its event is seen and each channel has had the write gap that applies its offset.
+  // The load of a frequency change takes the rounds seen before the change started.
+  localparam logic [31:0] IRQ_ROUND = 32'(1) << (IRQ_EV0 + EV_ROUND);
+  int rounds_ended;
+  int rounds_seen;
+  int rounds_applied;
+  int load_rounds;
+  int changes;
+  int changes_loaded;
+
+  initial begin
+    forever begin
+      int seen;
+      @(posedge tb_sys.trn_irq);
+      seen = tb_sys.win_len.size();
+      rounds_seen = seen;
+      rounds_ended++;
+      if (tb_sys.trn_rst_n === 1'b1) trn_write(R_IRQ_STATUS, IRQ_ROUND);
+      for (int c = 0; c < NUM_CH; c++) while (tb_sys.wr_busy_q[c]) @(posedge tb_sys.clk);
+      repeat (3) @(posedge tb_sys.clk);
+      if (rounds_applied < seen) rounds_applied = seen;
+    end
+  end
+
+  always @(posedge tb_sys.mc_init_start) begin
+    load_rounds = rounds_seen;
+    changes++;
+  end
+
+  always @(posedge tb_sys.clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (tb_sys.mc_phyupd_ack === 1'b1 && tb_sys.phy_cmd_valid[c] === 1'b1 && tb_sys.phy_prim[c] == '0
+          && tb_sys.phy_cmd[c] == CMD_MRR && tb_sys.phy_ma[c] == MR_OSC_LO) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          count_read_t e;
+          if (!tb_sys.phy_cs[c][r]) continue;
+          e.ch = c;
+          e.rank = r;
+          e.sp = int'(tb_sys.clock_sp);
+          e.base = training_now;
+          for (int d = 0; d < DIES; d++) begin
+            e.count[d] = tb_sys.u_phy.osc_value(c, r, d);
+            e.dqs2dq_ps[d] = tb_sys.u_phy.dqs2dq_ps(c, r, d);
+          end
+          e.window = tb_sys.win_len.size();
+          count_reads.push_back(e);
+        end
+      end
+    end
+  end
 
   task automatic cycles(int n);
     repeat (n) @(posedge tb_sys.clk);
@@ -93,9 +168,9 @@ module sys_tb_test;
     if (st[bit_index]) tb_error($sformatf("%s still running after %0d cycles", what, limit));
   endtask
 
-  task automatic program_trn(trn_cfg_t c);
+  task automatic program_trn(tb_cfg_t c);
     logic [2:0][31:0] sweep;
-    logic [4:0][31:0] point;
+    logic [SP_WORDS-1:0][31:0] point;
     trn_write(R_TRAIN, train_word(c));
     trn_write(R_DEV, {27'd0, c.byte_mode, 2'd0, 2'(c.ranks)});
     trn_write(R_TRN_DEADLINE, c.trn_deadline);
@@ -109,11 +184,22 @@ module sys_tb_test;
     end
     for (int p = 0; p < NUM_SP; p++) begin
       point = sp_words(c.sp[p]);
-      for (int w = 0; w < 5; w++) trn_write(R_SP + 12'(32 * p + 4 * w), point[w]);
+      for (int w = 0; w < SP_WORDS; w++) trn_write(R_SP + 12'(32 * p + 4 * w), point[w]);
     end
   endtask
 
-  task automatic program_tracking(trn_cfg_t c);
+  // oscillator run time and code delay of each set point, from the clock and the channel model
+  function automatic void scale_cfg();
+    for (int s = 0; s < NUM_SP; s++) begin
+      real code_ps;
+      code_ps = tb_sys.u_phy.code_delay_ps(s);
+      cfg.sp[s].osc_ps = RUN_PS_W'(longint'(cfg.sp[s].osc_run) * longint'(PERIOD_PS[s]));
+      cfg.sp[s].code_scale = SCALE_W'(int'(4096.0 / code_ps + 0.5));
+      cfg.sp[s].code_ps = PS_W'(int'(16.0 * code_ps + 0.5));
+    end
+  endfunction
+
+  task automatic program_tracking(tb_cfg_t c);
     trn_write(R_OSC_LIMIT, {4'd0, c.osc_limit, 4'd0, c.osc_threshold});
     trn_write(R_VOTE, {c.gap_timeout, c.gate_threshold, c.vote_threshold});
     for (int p = 0; p < NUM_SP; p++) trn_write(R_SP + 12'(32 * p + 16), sp_words(c.sp[p])[4]);
@@ -143,7 +229,7 @@ module sys_tb_test;
     trn_wait_low(ST_WIN_BUSY, 400, "window write", 2);
   endtask
 
-  task automatic read_rank(int sp, int ch, int rank, output rank_codes_t r);
+  task automatic read_rank(int sp, int ch, int rank, output tb_codes_t r);
     logic [7:0][63:0] w;
     for (int i = 0; i < STORE_WORDS; i++) win_read(sp, ch, rank, i, w[i]);
     r = '0;
@@ -158,9 +244,9 @@ module sys_tb_test;
       r.gate[l] = w[W_DMI_DQS][8*(6+l)+:8];
       r.rd_dqs[l] = w[W_READ][8*l+:8];
       r.rd_vref[l] = w[W_READ][8*(2+l)+:8];
-      r.base[l] = w[W_DIE][32*l+:16];
-      r.k[l] = w[W_DIE][32*l+16+:16];
-      r.osc_applied[l] = w[W_CA][24+16*l+:16];
+      r.d0[l] = w[W_DIE][16*l+:16];
+      r.e0_rd[l] = w[W_DIE][32+16*l+:16];
+      r.e0_gate[l] = w[W_CA][24+16*l+:16];
     end
     r.vref_dq = w[W_READ][39:32];
     r.ca = w[W_CA][7:0];
@@ -169,8 +255,8 @@ module sys_tb_test;
   endtask
 
   // codes the unit drives for one rank
-  function automatic rank_codes_t port_codes(int ch, int rank);
-    rank_codes_t r;
+  function automatic tb_codes_t port_codes(int ch, int rank);
+    tb_codes_t r;
     r = '0;
     r.ca = tb_sys.phy_ca_code[ch][rank];
     r.cs = tb_sys.phy_cs_code[ch][rank];
@@ -393,7 +479,7 @@ module sys_tb_test;
     if (st[9:8] !== 2'd0) tb_error($sformatf("active set point %0d after the default fill", st[9:8]));
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_codes_t seen;
+        tb_codes_t seen;
         seen = port_codes(c, r);
         if (seen.ca !== cfg.def_ca || seen.cs !== cfg.def_cs || seen.wr_dqs !== {LANES{cfg.def_wr_dqs}}
             || seen.gate !== {LANES{cfg.def_gate}} || seen.rd_dqs !== {LANES{cfg.def_rd_dqs}}
@@ -402,8 +488,9 @@ module sys_tb_test;
           tb_error($sformatf("ch%0d rank %0d: codes after the default fill are not the DEF codes", c, r));
       end
     end
+    scale_cfg();
     program_trn(cfg);
-    trn_write(R_IRQ_ENABLE, 32'h0007_03ff);
+    trn_write(R_IRQ_ENABLE, IRQ_ROUND);
     note("unit filled and configured");
 
     // controller and its initialization, which brings the phy to set point 0 through the unit
@@ -414,6 +501,16 @@ module sys_tb_test;
 
   task automatic mc_init();
     logic [TBANK_WORDS-1:0][31:0] words;
+    mc_write(REG_DEV, {19'd0, 5'd16, 5'd0, 1'b0, cfg.byte_mode, cfg.ranks[1]});
+
+    // two ranks told apart by address bit 15, so the traffic span reaches both
+    if (cfg.ranks[1]) begin
+      mc_write(REG_CAPACITY, 32'h0000_1000);
+      mc_write(REG_MAP1, {2'd0, 5'd16, 5'd15, 5'd14, 5'd13, 5'd12, 5'd11});
+      mc_write(REG_MAP2, {2'd0, 5'd22, 5'd21, 5'd20, 5'd19, 5'd18, 5'd17});
+      mc_write(REG_MAP3, {2'd0, 5'd28, 5'd27, 5'd26, 5'd25, 5'd24, 5'd23});
+      mc_write(REG_MAP4, {7'd0, 5'd0, 5'd10, 5'd9, 5'd8, 5'd7});
+    end
     load_boot_image("dv/tests/cases/boot.hex");
     load_phyupd_script();
     for (int sp = 1; sp < NUM_SP; sp++) begin
@@ -440,11 +537,21 @@ module sys_tb_test;
 
   initial begin
     int data_errors;
+    int rank_count;
+    int byte_dies;
     ref_model = new();
     map_cfg_reset();
     for (int sp = 0; sp < NUM_SP; sp++) tim_bank[sp] = profile(0);
     cfg = reset_cfg();
     sweep_cfg();
+
+    // dies and ranks
+    if (!$value$plusargs("RANKS=%d", rank_count)) rank_count = 1;
+    if (!$value$plusargs("BYTE=%d", byte_dies)) byte_dies = 0;
+    cfg.ranks = (rank_count == 2) ? 2'b11 : 2'b01;
+    cfg.byte_mode = 1'(byte_dies);
+    dev_cfg.byte_mode = 1'(byte_dies);
+    $display("%0d rank(s) of %s dies", rank_count, byte_dies ? "byte-mode" : "x16");
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sys_bringup";
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 3_000_000;
     run_test(test_name);
@@ -453,9 +560,15 @@ module sys_tb_test;
                                                   model_violations));
     if (tb_sys.u_mc_apb.errors + tb_sys.u_trn_apb.errors != 0) tb_error("APB accesses without pready");
     switch_budgets(0, "all");
-    if (tb_sys.osc_runs.size() > 0)
-      $display("MEASURE osc_run_start_to_stop %0d cycles (first of %0d rounds)", tb_sys.osc_runs[0],
-               tb_sys.osc_runs.size());
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      foreach (tb_sys.osc_runs[i]) begin
+        if (tb_sys.osc_run_sp[i] != sp) continue;
+        $display("MEASURE osc_run_start_to_stop_sp%0d %0d cycles, OSC_RUN %0d", sp, tb_sys.osc_runs[i],
+                 cfg.sp[sp].osc_run);
+        break;
+      end
+    end
+    $display("MEASURE write_code_changes_in_mission %0d", tb_sys.wr_code_changes);
     $display("mission path: %0d channel cycles compared, %0d differ", tb_sys.mission_cycles, tb_sys.mission_mismatch);
     figure("mission_added_cycles", tb_sys.mission_lag_max, 0);
     data_errors = errors_of_kind[ERR_DATA];

@@ -17,15 +17,18 @@
                                                        tb_sys.clock_sp, s));
   endtask
 
-  // the codes the unit drives against those that training left for the set point
+  // The codes the unit drives against those that training left for the set point, with the write offsets of
+  // the reference. Read and gate offsets are zero while their loops have never run.
   task automatic check_ports_trained(int s, string what);
-    rank_codes_t seen;
-    rank_codes_t want;
+    tb_codes_t seen;
+    tb_codes_t want;
+    take_counts();
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         seen = port_codes(c, r);
         want = trained[s][c][r];
+        for (int l = 0; l < LANES; l++) for (int b = 0; b < LANE_BITS; b++) want.wr_dq[l][b] = 8'(want_wr_dq(s, c, r, l, b));
         if (seen.ca !== want.ca || seen.cs !== want.cs || seen.wr_dqs !== want.wr_dqs || seen.gate !== want.gate
             || seen.rd_dqs !== want.rd_dqs || seen.rd_vref !== want.rd_vref || seen.rd_dq !== want.rd_dq
             || seen.wr_dq !== want.wr_dq)
@@ -36,54 +39,41 @@
   endtask
 
   // Largest distance of each path's codes from the drifting truth. The write codes are also held to the
-  // rounds' arithmetic on the device's last count, within one code for a round caught between its count and
-  // its write. Against the eye, the linear K leaves m x (d - d0) / d codes (m the move in codes, d0 the
-  // delay at training, d now), which is taken off the write distance before the tolerance applies. The
-  // applied sum of word 7 only decides whether the last change was beyond the limit, and
-  // check_applied_sum holds it to the codes at the end of the test.
-  task automatic check_tracking(int s, int tolerance, string what);
-    rank_codes_t got;
-    logic [63:0] die;
-    logic [63:0] ca_word;
-    real worst[3];
-    int worst_rounds;
-    string path[3] = '{"write", "read", "gate"};
+  // reference offsets from the device's counts, within one code for a round caught between its count and its
+  // offset. Against the eye, the drift since the die's last count is taken off the write distance.
+  real worst_after_rounds[3] = '{0.0, 0.0, 0.0};
+  real worst_after_switch[3] = '{0.0, 0.0, 0.0};
+  string worst_lane;
+
+  function automatic real drift_since_round(int s, int c, int r, int l);
+    return abs_real(tb_sys.u_phy.dqs2dq_ps(c, r, cfg.byte_mode ? l : 0) - round_ps[c][r][l])
+           / tb_sys.u_phy.code_delay_ps(s);
+  endfunction
+
+  // distances of the write, read and gate codes of every rank from the truth
+  function automatic void code_distances(int s, output real worst[3], output int worst_rounds);
+    tb_codes_t got;
     worst = '{0.0, 0.0, 0.0};
     worst_rounds = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         got = port_codes(c, r);
-        win_read(s, c, r, W_DIE, die);
-        win_read(s, c, r, W_CA, ca_word);
         for (int l = 0; l < LANES; l++) begin
           real gate;
-          int d;
-          int count;
-          longint target;
-          int applied;
-          real now_ps;
-          real linear;
-          d = cfg.byte_mode ? l : 0;
-          count = int'(tb_sys.u_phy.osc_value(c, r, d));
-          target = (longint'(die[32*l+16+:16]) * longint'(int'(die[32*l+:16]) - count)) >>> 12;
-
-          // a change beyond the limit is discarded, and the codes keep what was applied before
-          applied = int'($signed(ca_word[24+16*l+:16]));
-          if (target - applied > longint'(cfg.osc_limit) || applied - target > longint'(cfg.osc_limit)) target = applied;
-          now_ps = tb_sys.u_phy.dqs2dq_ps(c, r, d);
-          linear = abs_real((now_ps - trained_ps[s][c][r][d]) * (now_ps - trained_ps[s][c][r][d])
-                            / (now_ps * tb_sys.u_phy.code_delay_ps(s)));
+          real since;
+          since = drift_since_round(s, c, r, l);
           for (int b = 0; b < LANE_BITS; b++) begin
             real off;
-            int want;
             int diff;
-            want = int'(trained[s][c][r].wr_dq[l][b]) + int'(target);
-            want = want < 0 ? 0 : want > 255 ? 255 : want;
-            diff = want - int'(got.wr_dq[l][b]);
-            if (diff < 0) diff = -diff;
-            if (diff > worst_rounds) worst_rounds = diff;
-            off = abs_real(real'(got.wr_dq[l][b]) - tb_sys.u_phy.wr_centre(s, c, r, l, b)) - linear;
+            diff = abs_int(want_wr_dq(s, c, r, l, b) - int'(got.wr_dq[l][b]));
+            if (diff > worst_rounds) begin
+              worst_rounds = diff;
+              worst_lane = $sformatf("sp%0d ch%0d rank %0d lane %0d bit %0d: code %0d, trained %0d, offset %0d, D %0d, d0 %0d",
+                                     s, c, r, l, b, got.wr_dq[l][b], trained[s][c][r].wr_dq[l][b], ref_in_use[c][r][l],
+                                     ref_d[c][r][l], ref_d0[s][c][r][l]);
+            end
+            off = abs_real(real'(got.wr_dq[l][b]) - tb_sys.u_phy.wr_centre(s, c, r, l, b)) - since;
             if (off > worst[0]) worst[0] = off;
             off = abs_real(real'(int'(got.rd_dqs[l]) + int'(got.rd_dq[l][b])) - tb_sys.u_phy.rd_centre(s, c, r, l, b));
             if (off > worst[1]) worst[1] = off;
@@ -93,10 +83,61 @@
         end
       end
     end
-    for (int i = 0; i < 3; i++) figure($sformatf("tracking_%s_%s_sp%0d", path[i], what, s), longint'($ceil(worst[i])),
-                                       tolerance);
+  endfunction
+
+  task automatic check_tracking(int s, int tolerance, string what);
+    real worst[3];
+    int worst_rounds;
+    string path[3] = '{"write", "read", "gate"};
+    if (cfg.osc_en && cfg.sp[s].osc_interval != 0) wait_round(what);
+    take_counts();
+    code_distances(s, worst, worst_rounds);
+    for (int i = 0; i < 3; i++) begin
+      figure($sformatf("tracking_%s_%s_sp%0d", path[i], what, s), longint'($ceil(worst[i])), tolerance);
+      if (worst[i] > worst_after_rounds[i]) worst_after_rounds[i] = worst[i];
+    end
+    if (worst_rounds > 1) $display("worst write code against the reference, %s", worst_lane);
     figure($sformatf("tracking_rounds_%s_sp%0d", what, s), longint'(worst_rounds), 1);
+    figure($sformatf("write_accuracy_%s_sp%0d", what, s), longint'($ceil(worst[0] - 0.001)),
+           (cfg.osc_threshold == 0 ? 1 : longint'(cfg.osc_threshold)) + 1);
   endtask
+
+  // Tracked codes at the first mission write and read after a switch to s. The write codes count against the
+  // threshold plus one, less the drift since the last count. Read and gate distances are only measured.
+  task automatic switch_accuracy(int s, string what);
+    real worst[3];
+    int worst_rounds;
+    longint limit;
+    while (tb_sys.mc_init_start !== 1'b1) @(posedge tb_sys.clk);
+    while (tb_sys.mc_init_complete !== 1'b0) @(posedge tb_sys.clk);
+    while (tb_sys.mc_init_complete !== 1'b1) @(posedge tb_sys.clk);
+    limit = cycle + 20000;
+    while (!(tb_sys.mc_cmd_valid[0] && tb_sys.mc_cmd[0] inside {CMD_WR, CMD_MWR})
+           && !(tb_sys.mc_cmd_valid[1] && tb_sys.mc_cmd[1] inside {CMD_WR, CMD_MWR}) && cycle < limit)
+      @(posedge tb_sys.clk);
+    if (cycle >= limit) return;
+    load_offsets(s);
+    take_counts();
+    code_distances(s, worst, worst_rounds);
+    if (worst_rounds > 1) $display("worst write code against the reference, %s", worst_lane);
+    figure($sformatf("switch_write_%s_sp%0d", what, s), longint'($ceil(worst[0] - 0.001)),
+           (cfg.osc_threshold == 0 ? 1 : longint'(cfg.osc_threshold)) + 1);
+    if (worst[0] > worst_after_switch[0]) worst_after_switch[0] = worst[0];
+    while (!(tb_sys.mc_cmd_valid[0] && tb_sys.mc_cmd[0] == CMD_RD) && !(tb_sys.mc_cmd_valid[1] && tb_sys.mc_cmd[1] == CMD_RD)
+           && cycle < limit)
+      @(posedge tb_sys.clk);
+    code_distances(s, worst, worst_rounds);
+    for (int i = 1; i < 3; i++) if (worst[i] > worst_after_switch[i]) worst_after_switch[i] = worst[i];
+    $display("MEASURE switch_accuracy_%s_sp%0d write %0.2f read %0.2f gate %0.2f codes", what, s, worst[0], worst[1],
+             worst[2]);
+  endtask
+
+  function automatic void report_accuracy();
+    $display("MEASURE tracking_worst_after_rounds write %0.2f read %0.2f gate %0.2f codes", worst_after_rounds[0],
+             worst_after_rounds[1], worst_after_rounds[2]);
+    $display("MEASURE tracking_worst_after_switch write %0.2f read %0.2f gate %0.2f codes", worst_after_switch[0],
+             worst_after_switch[1], worst_after_switch[2]);
+  endfunction
 
   // training of the three set points as the programming sequence orders it, each result in the switch scripts
   task automatic train_three();
@@ -118,8 +159,6 @@
     switch_to(0, duration, abort);
     check_active(0, "switch back to set point 0");
     check_ports_trained(0, "set point 0 after training");
-    for (int s = 0; s < NUM_SP; s++) set_k(s);
-
   endtask
 
   // switches between every pair, first idle and then under traffic
@@ -186,14 +225,13 @@
 
   // tracking set-up after training of set point 0
   task automatic tracking_on(int interval);
-    set_k(0);
     cfg.osc_en = 1;
     cfg.rd_en = 1;
     cfg.gate_en = 1;
     cfg.vote_threshold = 8;
     cfg.gate_threshold = 8;
     cfg.osc_threshold = 1;
-    cfg.osc_limit = 32;
+    cfg.osc_limit = DELTA_W'(int'(32.0 * tb_sys.u_phy.code_delay_ps(0) + 0.5));
     cfg.gap_timeout = 1024;
     for (int s = 0; s < NUM_SP; s++) cfg.sp[s].osc_interval = 16'(interval);
     tb_sys.u_phy.set_gate_window(128, 16, -int'($signed(cfg.sweep[STEP_GATE].edge_offset)));
@@ -209,36 +247,41 @@
     end
   endtask
 
-  // write code, oscillator count and base of channel 0 rank 0 lane 0 against the model
+  // write code, oscillator count and reference delays of channel 0 rank 0 lane 0 against the model
   bit show_rounds = $test$plusargs("SHOW_ROUNDS");
 
   task automatic show_round(string what);
     logic [31:0] count;
-    logic [63:0] die;
+    take_counts();
     trn_read(R_OSC_COUNT, count);
-    win_read(0, 0, 0, W_DIE, die);
-    $display("%0d: %s: wr_dq %0d, centre %0.1f, count %0d, base %0d, k %0d, device count %0d", cycle, what,
-             tb_sys.phy_wr_dq_code[0][0][0][0], tb_sys.u_phy.wr_centre(0, 0, 0, 0, 0), count[15:0], die[15:0],
-             die[31:16], tb_sys.u_phy.osc_value(0, 0, 0));
+    $display("%0d: %s: wr_dq %0d, centre %0.1f, count %0d, device count %0d, D %0d, d0 %0d, offset %0d", cycle, what,
+             tb_sys.phy_wr_dq_code[0][0][0][0], tb_sys.u_phy.wr_centre(active_sp, 0, 0, 0, 0), count[15:0],
+             tb_sys.u_phy.osc_value(0, 0, 0), ref_d[0][0][0], ref_d0[active_sp][0][0][0], ref_in_use[0][0][0]);
   endtask
 
-  // with the rounds stopped, every write code of a set point is its trained value plus the lane's applied sum
-  task automatic check_applied_sum(int s, string what);
-    rank_codes_t got;
+  // Tracking never rewrites a trained code, so the store still holds what training left, and the active set
+  // point drives its trained write codes plus the reference offsets.
+  task automatic check_codes_kept(int s, string what);
+    tb_codes_t got;
+    tb_codes_t seen;
+    take_counts();
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         read_rank(s, c, r, got);
+        if (got.ca !== trained[s][c][r].ca || got.cs !== trained[s][c][r].cs || got.wr_dqs !== trained[s][c][r].wr_dqs
+            || got.gate !== trained[s][c][r].gate || got.rd_dqs !== trained[s][c][r].rd_dqs
+            || got.rd_vref !== trained[s][c][r].rd_vref || got.rd_dq !== trained[s][c][r].rd_dq
+            || got.wr_dq !== trained[s][c][r].wr_dq)
+          tb_error($sformatf("%s: sp%0d ch%0d rank %0d trained codes in the store changed", what, s, c, r));
+        if (s != active_sp) continue;
+        seen = port_codes(c, r);
         for (int l = 0; l < LANES; l++) begin
           for (int b = 0; b < LANE_BITS; b++) begin
-            int want;
-            want = int'(trained[s][c][r].wr_dq[l][b]) + int'($signed(got.osc_applied[l]));
-            if (want < 0) want = 0;
-            if (want > 255) want = 255;
-            if (int'(got.wr_dq[l][b]) != want)
-              tb_error($sformatf("%s: sp%0d ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus applied %0d",
-                                 what, s, c, r, l, b, got.wr_dq[l][b], trained[s][c][r].wr_dq[l][b],
-                                 $signed(got.osc_applied[l])));
+            if (int'(seen.wr_dq[l][b]) != want_wr_dq(s, c, r, l, b))
+              tb_error($sformatf("%s: sp%0d ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus offset %0d",
+                                 what, s, c, r, l, b, seen.wr_dq[l][b], trained[s][c][r].wr_dq[l][b],
+                                 ref_in_use[c][r][l]));
           end
         end
       end
@@ -257,6 +300,7 @@
     string names[3] = '{"dqs2dq", "dqsck", "both"};
     logic [31:0] st;
     int first;
+    int rounds_before;
     power_up();
     train_and_check(0, 6'h3f);
     tracking_on(8);
@@ -264,6 +308,7 @@
     enable_traffic();
     prefill(TRAFFIC_BASE, TRAFFIC_SPAN / 4);
     first = tb_sys.win_len.size();
+    rounds_before = rounds_ended;
     foreach (rates[p]) begin
       real start_wr;
       real start_rd;
@@ -284,10 +329,11 @@
     end
     trn_read(R_IRQ_STATUS, st);
     if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("tracking raised errors: IRQ_STATUS %h", st));
-    if (!st[IRQ_EV0+EV_ROUND]) tb_error("no oscillator round ended");
+    if (rounds_ended == rounds_before) tb_error("no oscillator round ended");
     round_budgets(first, "drift");
     rounds_off();
-    check_applied_sum(0, "after the drift");
+    check_codes_kept(0, "after the drift");
+    report_accuracy();
     if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
   endtask
 
@@ -295,7 +341,7 @@
   task automatic test_sys_trn_reset();
     logic [31:0] data;
     bit err;
-    rank_codes_t kept[NUM_CH][NUM_RANKS];
+    tb_codes_t kept[NUM_CH][NUM_RANKS];
     fly_tb_txn probe;
     int first_fc;
     power_up();
@@ -345,6 +391,7 @@
       while (tb_sys.mc_init_complete !== 1'b1) @(posedge tb_sys.clk);
       if (tb_sys.fc_own.size() != first_fc) tb_error("the recovery ran a frequency change with no request");
       program_trn(cfg);
+      trn_write(R_IRQ_ENABLE, IRQ_ROUND);
       for (int i = 0; i < 20000 && !probe.done; i++) @(posedge tb_sys.clk);
       if (!probe.done) tb_error("the AXI read sent in the first cycle after the reset has not completed");
     end
@@ -358,14 +405,8 @@
     trn_command(CMD_OSC_NOW);
     begin
       logic [31:0] st;
-      int polls;
-      polls = 0;
-      do begin
-        cycles(64);
-        trn_read(R_IRQ_STATUS, st);
-        polls++;
-      end while (!st[IRQ_EV0+EV_ROUND] && polls < 200);
-      if (!st[IRQ_EV0+EV_ROUND]) tb_error("no oscillator round ended after the resets of the unit");
+      wait_round("round after the resets of the unit");
+      trn_read(R_IRQ_STATUS, st);
       if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("round after the resets raised errors: IRQ_STATUS %h", st));
     end
     cfg.osc_en = 0;
@@ -465,6 +506,9 @@
       background(TRAFFIC_BASE, TRAFFIC_SPAN, $urandom_range(8, 64));
       cycles($urandom_range(2000, 12000));
       do target = $urandom_range(0, NUM_SP - 1); while (target == active_sp);
+      fork
+        switch_accuracy(target, $sformatf("phase%0d", phase));
+      join_none
       switch_to(target, duration, abort);
       cycles($urandom_range(2000, 8000));
       drift_all(0.0, 0.0);
@@ -477,7 +521,124 @@
     round_budgets(first, "random");
     switch_budgets(0, "random");
     rounds_off();
-    for (int s = 0; s < NUM_SP; s++) check_applied_sum(s, "after the random phases");
+    for (int s = 0; s < NUM_SP; s++) check_codes_kept(s, "after the random phases");
+    report_accuracy();
+    if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
+  endtask
+
+  // 256-byte writes from all three ports in address order until stopped
+  task automatic write_stream(logic [AXI_ADDR_W-1:0] base, longint span, int max_open);
+    bg_run = 1;
+    bg_active = 1;
+    fork
+      begin
+        longint offset;
+        offset = 0;
+        while (bg_run) begin
+          send(fly_tb_txn::create(int'((offset / 256) % NUM_PORTS), 1, base + AXI_ADDR_W'(offset), 15, 4, BURST_INCR, 0,
+                                  0));
+          offset = (offset + 256) % span;
+          while (bg_run && sent - completed() >= max_open) @(posedge tb_sys.clk);
+        end
+        bg_active = 0;
+      end
+    join_none
+  endtask
+
+  task automatic read_back(logic [AXI_ADDR_W-1:0] base, longint span);
+    for (longint a = 0; a < span; a += 256) begin
+      send(fly_tb_txn::create(int'((a / 256) % NUM_PORTS), 0, base + AXI_ADDR_W'(a), 15, 4, BURST_INCR, 1, 0));
+      while (sent - completed() >= 48) @(posedge tb_sys.clk);
+    end
+    wait_done();
+  endtask
+
+  // the next ROUND event, with the write gap that applies its offsets
+  task automatic wait_round(string what);
+    int ended;
+    longint limit;
+    ended = rounds_ended;
+    limit = cycle + 20000;
+    while ((rounds_ended == ended || rounds_applied < rounds_seen) && cycle < limit) @(posedge tb_sys.clk);
+    if (rounds_ended == ended) tb_error($sformatf("%s: no oscillator round ended", what));
+    else if (rounds_applied < rounds_seen) tb_error($sformatf("%s: no write gap after the round", what));
+  endtask
+
+  // Rounds whose write offset passes the threshold while the controller streams writes. Every other round is
+  // followed at once by a switch, so that its offset may still wait for a write gap when the change starts.
+  task automatic test_sys_wr_offset();
+    real moves[8] = '{3.0, 2.5, 1.0, -3.0, 4.0, -2.5, -1.0, -4.0};
+    logic [31:0] st;
+    int first;
+    int pending_at_switch;
+    int offset_due;
+    int offsets_before[NUM_CH][NUM_RANKS][LANES];
+    power_up();
+    train_three();
+    tracking_on(0);
+    cfg.rd_en = 0;
+    cfg.gate_en = 0;
+    cfg.osc_threshold = 2;
+    cfg.gap_timeout = 4096;
+    program_tracking(cfg);
+    trn_write(R_IRQ_STATUS, 32'hffff_ffff);
+    enable_traffic();
+    prefill(TRAFFIC_BASE, TRAFFIC_SPAN);
+    first = tb_sys.win_len.size();
+    pending_at_switch = 0;
+    offset_due = 0;
+    foreach (moves[i]) begin
+      real move_ps;
+      int changes;
+      move_ps = moves[i] * tb_sys.u_phy.code_delay_ps(active_sp);
+      for (int c = 0; c < NUM_CH; c++)
+        for (int r = 0; r < NUM_RANKS; r++)
+          for (int d = 0; d < DIES; d++) tb_sys.u_phy.set_dqs2dq(c, r, d, tb_sys.u_phy.dqs2dq_ps(c, r, d) + move_ps);
+      note($sformatf("tDQS2DQ moved by %0.1f codes at set point %0d", moves[i], active_sp));
+      write_stream(TRAFFIC_BASE, TRAFFIC_SPAN, 48);
+      cycles(400);
+      take_counts();
+      offsets_before = ref_in_use;
+      changes = tb_sys.wr_code_changes;
+      trn_command(CMD_OSC_NOW);
+      wait_round($sformatf("move %0d", i));
+
+      // the switch counts as taken over a pending offset when the round moved the offset and no code changed yet
+      if (i % 2 == 1) begin
+        int target;
+        longint duration;
+        bit abort;
+        target = (active_sp + 1) % NUM_SP;
+        fork
+          switch_accuracy(target, $sformatf("move%0d", i));
+        join_none
+        fork
+          begin
+            while (tb_sys.mc_init_start !== 1'b1) @(posedge tb_sys.clk);
+            take_counts();
+            if (ref_in_use != offsets_before) begin
+              offset_due++;
+              if (tb_sys.wr_code_changes == changes) pending_at_switch++;
+            end
+          end
+        join_none
+        switch_to(target, duration, abort);
+      end
+      cycles(3000);
+      background_stop();
+      cycles(200);
+      check_codes_kept(active_sp, $sformatf("move %0d", i));
+      check_tracking(active_sp, 3, $sformatf("move%0d", i));
+      read_back(TRAFFIC_BASE, TRAFFIC_SPAN);
+    end
+    $display("MEASURE wr_offset_mission_changes %0d, switches over a pending offset %0d of %0d with an offset due",
+             tb_sys.wr_code_changes, pending_at_switch, offset_due);
+    if (tb_sys.wr_code_changes == 0) tb_error("no write offset was applied while the controller owned the bus");
+    trn_read(R_IRQ_STATUS, st);
+    if (st[NUM_ERR-1:0] !== '0) tb_error($sformatf("tracking raised errors: IRQ_STATUS %h", st));
+    round_budgets(first, "wr_offset");
+    switch_budgets(0, "wr_offset");
+    report_accuracy();
     if (ref_model.bytes_checked == 0) tb_error("no read data was checked");
   endtask
 
@@ -489,6 +650,7 @@
       "sys_trn_reset": test_sys_trn_reset();
       "sys_mc_reset": test_sys_mc_reset();
       "sys_random": test_sys_random();
+      "sys_wr_offset": test_sys_wr_offset();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
   endtask

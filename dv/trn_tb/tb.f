@@ -9,4 +9,5 @@ dv/trn_tb/trn_tb_pkg.sv
 dv/trn_tb/trn_tb_apb.sv
 dv/trn_tb/trn_tb_mc.sv
 dv/trn_tb/trn_tb_test.sv
+dv/trn_tb/trn_tb_cover.sv
 dv/trn_tb/tb_trn_top.sv

@@ -209,6 +209,42 @@ module tb_trn_top;
     .pslverr(pslverr)
   );
 
+  trn_tb_cover u_cover (
+    .clk             (clk),
+    .trn_rst_n       (trn_rst_n),
+    .mc_rst_n        (mc_rst_n),
+    .mc_rddata_en    (mc_rddata_en),
+    .mc_rddata_valid (mc_rddata_valid),
+    .mc_init_start   (mc_init_start),
+    .mc_init_freq    (mc_init_freq),
+    .mc_init_complete(mc_init_complete),
+    .mc_phyupd_req   (mc_phyupd_req),
+    .mc_phyupd_ack   (mc_phyupd_ack),
+    .phy_cmd_valid   (phy_cmd_valid),
+    .phy_cmd         (phy_cmd),
+    .phy_prim        (phy_prim),
+    .phy_cs          (phy_cs),
+    .phy_ma          (phy_ma),
+    .phy_op          (phy_op),
+    .phy_rddata_en   (phy_rddata_en),
+    .phy_rddata_valid(phy_rddata_valid),
+    .phy_rddata      (phy_rddata),
+    .pll_req         (pll_req),
+    .pll_freq        (pll_freq),
+    .pll_ack         (pll_ack),
+    .phy_gate_code   (phy_gate_code),
+    .phy_rd_dqs_code (phy_rd_dqs_code),
+    .phy_wr_dq_code  (phy_wr_dq_code),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .prdata          (prdata),
+    .pready          (pready),
+    .pslverr         (pslverr)
+  );
+
   `include "trn_tb_phy.svh"
   `include "trn_tb_mon.svh"
 

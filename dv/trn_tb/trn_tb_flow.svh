@@ -20,8 +20,8 @@
     tb_trn_top.mc_rst_n <= controller;
   endtask
 
-  task automatic check_ports(int ch, int rank, rank_codes_t expected, string what);
-    rank_codes_t seen;
+  task automatic check_ports(int ch, int rank, tb_codes_t expected, string what);
+    tb_codes_t seen;
     seen = port_codes(ch, rank);
     checks++;
     if (seen !== port_view(expected)) begin
@@ -31,7 +31,7 @@
     end
   endtask
 
-  function automatic void show_codes(string label, rank_codes_t r);
+  function automatic void show_codes(string label, tb_codes_t r);
     $display("  %s: ca %0d cs %0d wr_dqs %0d/%0d gate %0d/%0d rd_dqs %0d/%0d rd_vref %0d/%0d vref_ca %0d vref_dq %0d",
              label, r.ca, r.cs, r.wr_dqs[0], r.wr_dqs[1], r.gate[0], r.gate[1], r.rd_dqs[0], r.rd_dqs[1],
              r.rd_vref[0], r.rd_vref[1], r.vref_ca, r.vref_dq);
@@ -44,7 +44,8 @@
         rd = {rd, $sformatf(" %0d", r.rd_dq[l][b])};
         wr = {wr, $sformatf(" %0d", r.wr_dq[l][b])};
       end
-      $display("    lane %0d rd_dq%s | wr_dq%s | base %0d k %0d", l, rd, wr, r.base[l], r.k[l]);
+      $display("    lane %0d rd_dq%s | wr_dq%s | d0 %0d e0_rd %0d e0_gate %0d", l, rd, wr, r.d0[l],
+               $signed(r.e0_rd[l]), $signed(r.e0_gate[l]));
     end
   endfunction
 
@@ -59,6 +60,8 @@
     tb_trn_top.u_mc.ranks = cfg.ranks;
     tb_trn_top.u_mc.byte_mode = cfg.byte_mode;
     model_setup();
+    for (int s = 0; s < NUM_SP; s++)
+      cfg.sp[s] = sp_with_delays(cfg.sp[s], real'(fly_tb_pkg::PERIOD_PS[s]), tb_trn_top.u_phy.code_delay_ps(s));
     if (test_name == "powerup" || test_name == "trn_powerup") tb_trn_top.pll_check_en = 1;
     cycles(10);
     set_resets(1, 1);
@@ -72,6 +75,7 @@
     note("configured");
     command(CMD_FILL);
     wait_idle(ST_FILL_BUSY, 2000, "default fill", 8);
+    drift_cleared();
     reg_read(R_STATUS, st);
     checks++;
     if (st[9:8] !== 2'd0) fail($sformatf("active set point %0d after the fill", st[9:8]));
@@ -124,6 +128,22 @@
     tb_trn_top.u_mc.switch_to(target, done);
     if (!done) fail($sformatf("switch to set point %0d did not complete", target));
     wait_idle(ST_FC_BUSY, 2000, "switch", 8);
+    if (done) after_load(target);
+  endtask
+
+  // offsets of the loaded set point, from its stored references
+  task automatic after_load(int s);
+    logic [63:0] w;
+    tb_codes_t stored;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!cfg.ranks[r]) continue;
+        win_read(s, c, r, CW_REF, w);
+        stored = '0;
+        for (int l = 0; l < LANES; l++) stored.d0[l] = w[16*l+:16];
+        loaded(s, c, r, stored);
+      end
+    end
   endtask
 
   // mission traffic for a while, with refresh

@@ -54,6 +54,7 @@ module trn_tb_mc
   int                   write_percent = 50;
   int                   row_span = 4;
   int                   burst_len = 0;
+  int                   write_burst_len = 0;
 
   // phy-update script knobs
   int  upd_delay_max = 0;
@@ -82,8 +83,6 @@ module trn_tb_mc
   longint window_lens[$];
   int     max_read_lag = 0;
   int     drop_reads_until = 0;
-  longint stray_ok_until = -1;
-  int     stray_beats = 0;
   bit     trace = 0;
 
   initial if ($test$plusargs("TRACE")) trace = 1;
@@ -204,9 +203,6 @@ module trn_tb_mc
         if (mc_rddata_valid[c] === 1'b1) begin
           if (edge_n < drop_reads_until) begin
             // data of reads issued before a controller reset
-          end else if (rd_exp_q[c].size() == 0 && edge_n <= stray_ok_until) begin
-            // the unit's beats of a window cut by its reset, dropped as the controller does
-            stray_beats++;
           end else if (rd_exp_q[c].size() == 0) begin
             fail($sformatf("ch%0d: read data with no read outstanding at cycle %0d", c, edge_n));
           end else begin
@@ -380,6 +376,42 @@ module trn_tb_mc
     wait_cycles(int'(t.rp_pb));
   endtask
 
+  // one row: back-to-back writes at ccd, so that write data runs with no gap on the channel
+  task automatic write_burst(int ch, int rank, int bank, int row, int n);
+    timing_t t;
+    longint act_at;
+    longint last_cas;
+    t = tim();
+    send(ch, CMD_ACT, NUM_RANKS'(1 << rank), BANK_W'(bank), ROW_W'(row));
+    act_at = edge_n;
+    wait_cycles(int'(t.rcd) - 1);
+    for (int i = 0; i < n; i++) begin
+      logic [CHUNK_W-1:0] chunk;
+      wr_beat_t beat;
+      longint k;
+      int col;
+      col = (8 * i + $urandom_range(7)) % 64;
+      k = key(ch, rank, bank, row, col);
+      for (int w = 0; w < CHUNK_W / 32; w++) chunk[32*w+:32] = $urandom();
+      send(ch, CMD_WR, NUM_RANKS'(1 << rank), BANK_W'(bank), '0, COL_W'(col));
+      beat.cycle = edge_n + int'(t.wrlat);
+      beat.data = chunk[127:0];
+      beat.mask = '0;
+      wr_q[ch].push_back(beat);
+      beat.cycle = edge_n + int'(t.wrlat) + 1;
+      beat.data = chunk[255:128];
+      wr_q[ch].push_back(beat);
+      if (!mem.exists(k)) written_keys[ch].push_back(k);
+      mem[k] = chunk;
+      writes_done++;
+      last_cas = edge_n;
+      wait_cycles(int'(t.ccd) - 1);
+    end
+    while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtp) || edge_n < act_at + int'(t.ras)) @(posedge clk);
+    send(ch, CMD_PRE, NUM_RANKS'(1 << rank), BANK_W'(bank));
+    wait_cycles(int'(t.rp_pb));
+  endtask
+
   // random traffic on one channel while traffic_on
   task automatic traffic(int ch);
     forever begin
@@ -393,6 +425,8 @@ module trn_tb_mc
         do rank = $urandom_range(NUM_RANKS - 1); while (!can[rank]);
         if (burst_len > 0) begin
           access_burst(ch, rank, $urandom_range(NUM_BANKS - 1), $urandom_range(row_span - 1), burst_len);
+        end else if (write_burst_len > 0 && $urandom_range(99) < write_percent) begin
+          write_burst(ch, rank, $urandom_range(NUM_BANKS - 1), $urandom_range(row_span - 1), write_burst_len);
         end else if (written_keys[ch].size() > 0 && $urandom_range(99) >= write_percent) begin
           longint k;
           k = written_keys[ch][$urandom_range(written_keys[ch].size() - 1)];

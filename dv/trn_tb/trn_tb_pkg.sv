@@ -50,12 +50,121 @@ package trn_tb_pkg;
 
   localparam int IRQ_EV0 = 16;
 
+  // code store words
+  localparam int CW_RD_DQ0 = 0;
+  localparam int CW_RD_DQ1 = 1;
+  localparam int CW_WR_DQ0 = 2;
+  localparam int CW_WR_DQ1 = 3;
+  localparam int CW_DMI_DQS = 4;
+  localparam int CW_READ = 5;
+  localparam int CW_REF = 6;
+  localparam int CW_CA = 7;
+  localparam int CODE_WORDS = 8;
+  localparam int SP_WORDS = 7;
+
+  // configuration and codes as the testbench keeps them
+  typedef struct packed {
+    logic [7:0] code_start;
+    logic [7:0] code_end;
+    logic [7:0] code_step;
+    logic [3:0] repeats;
+    logic [7:0] vref_start;
+    logic [7:0] vref_end;
+    logic [7:0] vref_step;
+    logic       vref_en;
+    logic [7:0] min_width;
+    logic [7:0] edge_zeros;
+    logic [7:0] edge_offset;
+  } tb_sweep_t;
+
+  typedef struct packed {
+    logic [7:0]  wrlat;
+    logic [7:0]  rddata_en;
+    logic [7:0]  rdlat;
+    logic [7:0]  mr2;
+    logic [7:0]  t_mrw;
+    logic [7:0]  t_mrr;
+    logic [7:0]  t_cmd;
+    logic [7:0]  t_wr_rd;
+    logic [7:0]  t_vref;
+    logic [7:0]  t_cbt;
+    logic [7:0]  t_wl;
+    logic [7:0]  t_osco;
+    logic [15:0] guard;
+    logic [15:0] osc_run;
+    logic [15:0] osc_interval;
+    logic        fsp;
+    logic [23:0] osc_ps;
+    logic [15:0] code_scale;
+    logic [15:0] code_ps;
+  } tb_sp_t;
+
+  typedef struct packed {
+    logic [NUM_RANKS-1:0] ranks;
+    logic                 byte_mode;
+    logic [NUM_STEPS-1:0] steps;
+    logic [SP_W-1:0]      target_sp;
+    logic [NUM_RANKS-1:0] start_ranks;
+    logic [NUM_CH-1:0]    start_chs;
+    logic                 win_per_step;
+    tb_sweep_t [SWEEP_STEPS-1:0] sweep;
+    tb_sp_t [NUM_SP-1:0]  sp;
+    logic [31:0]          trn_deadline;
+    logic [15:0]          trk_deadline;
+    logic [7:0]           timeout;
+    logic                 osc_en;
+    logic                 osc_timer;
+    logic                 rd_en;
+    logic                 gate_en;
+    logic                 trk_after_switch;
+    logic                 recenter_after_switch;
+    logic [7:0]           recenter_span;
+    logic [11:0]          osc_threshold;
+    logic [11:0]          osc_limit;
+    logic [7:0]           vote_threshold;
+    logic [7:0]           gate_threshold;
+    logic [15:0]          gap_timeout;
+    logic [7:0]           mr13;
+    logic [7:0]           mr15;
+    logic [7:0]           mr20;
+    logic [7:0]           mr32;
+    logic [7:0]           mr40;
+    logic [5:0]           cbt_pat0;
+    logic [5:0]           cbt_pat1;
+    logic [31:0]          lfsr_seed;
+    logic [7:0]           def_ca;
+    logic [7:0]           def_cs;
+    logic [7:0]           def_wr_dqs;
+    logic [7:0]           def_gate;
+    logic [7:0]           def_rd_dqs;
+    logic [7:0]           def_dq;
+    logic [7:0]           def_rd_vref;
+    logic [7:0]           def_vref_dq;
+    logic [7:0]           def_vref_ca;
+  } tb_cfg_t;
+
+  typedef struct packed {
+    logic [CODE_W-1:0]                              ca;
+    logic [CODE_W-1:0]                              cs;
+    logic [CODE_W-1:0]                              vref_ca;
+    logic [CODE_W-1:0]                              vref_dq;
+    logic [LANES-1:0][CODE_W-1:0]                   wr_dqs;
+    logic [LANES-1:0][CODE_W-1:0]                   gate;
+    logic [LANES-1:0][CODE_W-1:0]                   rd_dqs;
+    logic [LANES-1:0][CODE_W-1:0]                   rd_vref;
+    logic [LANES-1:0][LANE_BITS-1:0][CODE_W-1:0]    rd_dq;
+    logic [LANES-1:0][LANE_BITS-1:0][CODE_W-1:0]    wr_dq;
+    logic [LANES-1:0][15:0]                         d0;
+    logic [LANES-1:0][15:0]                         e0_rd;
+    logic [LANES-1:0][15:0]                         e0_gate;
+  } tb_codes_t;
+
   // register images of the configuration
-  function automatic logic [31:0] train_word(trn_cfg_t c);
+  function automatic logic [31:0] train_word(tb_cfg_t c);
     return {11'd0, c.win_per_step, 2'd0, 2'(c.start_chs), 2'd0, 2'(c.start_ranks), 2'd0, c.target_sp, 2'd0, c.steps};
   endfunction
 
-  function automatic logic [2:0][31:0] sweep_words(sweep_t s);
+  function automatic logic [2:0][31:0] sweep_words(tb_sweep_t s);
     logic [2:0][31:0] w;
     w[0] = {4'd0, s.repeats, s.code_step, s.code_end, s.code_start};
     w[1] = {s.vref_en, 7'd0, s.vref_step, s.vref_end, s.vref_start};
@@ -63,19 +172,46 @@ package trn_tb_pkg;
     return w;
   endfunction
 
-  function automatic logic [4:0][31:0] sp_words(sp_cfg_t p);
-    logic [4:0][31:0] w;
+  function automatic logic [SP_WORDS-1:0][31:0] sp_words(tb_sp_t p);
+    logic [SP_WORDS-1:0][31:0] w;
     w[0] = {p.mr2, p.rdlat, p.rddata_en, p.wrlat};
     w[1] = {p.t_wr_rd, p.t_cmd, p.t_mrr, p.t_mrw};
     w[2] = {p.t_osco, p.t_wl, p.t_cbt, p.t_vref};
     w[3] = {p.osc_run, p.guard};
     w[4] = {15'd0, p.fsp, p.osc_interval};
+    w[5] = {8'd0, p.osc_ps};
+    w[6] = {p.code_ps, p.code_scale};
     return w;
   endfunction
 
+  // OSC_PS is the run in picoseconds, CODE_SCALE codes per ps with 12 fraction bits, CODE_PS ps per code in 1/16
+  function automatic tb_sp_t sp_with_delays(tb_sp_t p, real period_ps, real code_ps);
+    p.osc_ps = 24'(longint'(real'(p.osc_run) * period_ps + 0.5));
+    p.code_scale = 16'(int'(4096.0 / code_ps + 0.5));
+    p.code_ps = 16'(int'(16.0 * code_ps + 0.5));
+    return p;
+  endfunction
+
+  // offset of a drift value against its reference, (S x (X - X0) + 2^15) >>> 16 saturated to -256 to 255
+  function automatic int offset_of(int scale, int x, int x0);
+    longint v;
+    v = (longint'(scale) * longint'(x - x0) + 64'sd32768) >>> 16;
+    if (v > 255) return 255;
+    if (v < -256) return -256;
+    return int'(v);
+  endfunction
+
+  // measured delay of a count, (OSC_PS x 8) / count in 1/16 ps, saturated
+  function automatic int delay_of(int osc_ps, int count);
+    longint m;
+    if (count == 0) return 65535;
+    m = (longint'(osc_ps) * 8) / longint'(count);
+    return (m > 65535) ? 65535 : int'(m);
+  endfunction
+
   // reset values of the registers, as the configuration starts from
-  function automatic trn_cfg_t reset_cfg();
-    trn_cfg_t c;
+  function automatic tb_cfg_t reset_cfg();
+    tb_cfg_t c;
     c = '0;
     c.ranks = 2'b01;
     c.steps = 6'h3f;
@@ -92,11 +228,14 @@ package trn_tb_pkg;
       c.sweep[s].edge_zeros = 4;
     end
     c.sp[0] = '{wrlat: 5, rddata_en: 8, rdlat: 4, mr2: 8'h3f, t_mrw: 5, t_mrr: 4, t_cmd: 5, t_wr_rd: 16,
-                t_vref: 134, t_cbt: 134, t_wl: 16, t_osco: 22, guard: 168, osc_run: 512, osc_interval: 0, fsp: 0};
+                t_vref: 134, t_cbt: 134, t_wl: 16, t_osco: 22, guard: 168, osc_run: 512, osc_interval: 0, fsp: 0,
+                osc_ps: 960000, code_scale: 1119, code_ps: 59};
     c.sp[1] = '{wrlat: 3, rddata_en: 4, rdlat: 3, mr2: 8'h1b, t_mrw: 3, t_mrr: 2, t_cmd: 3, t_wr_rd: 8,
-                t_vref: 67, t_cbt: 67, t_wl: 8, t_osco: 11, guard: 84, osc_run: 256, osc_interval: 0, fsp: 1};
+                t_vref: 67, t_cbt: 67, t_wl: 8, t_osco: 11, guard: 84, osc_run: 256, osc_interval: 0, fsp: 1,
+                osc_ps: 960000, code_scale: 560, code_ps: 117};
     c.sp[2] = '{wrlat: 2, rddata_en: 2, rdlat: 2, mr2: 8'h09, t_mrw: 2, t_mrr: 1, t_cmd: 2, t_wr_rd: 4,
-                t_vref: 34, t_cbt: 34, t_wl: 4, t_osco: 6, guard: 43, osc_run: 128, osc_interval: 0, fsp: 1};
+                t_vref: 34, t_cbt: 34, t_wl: 4, t_osco: 6, guard: 43, osc_run: 128, osc_interval: 0, fsp: 1,
+                osc_ps: 960000, code_scale: 280, code_ps: 234};
     c.trn_deadline = 32'h0100_0000;
     c.trk_deadline = 4096;
     c.timeout = 64;
@@ -110,7 +249,7 @@ package trn_tb_pkg;
     c.lfsr_seed = 32'h1357_9bdf;
     c.recenter_span = 32;
     c.osc_threshold = 1;
-    c.osc_limit = 32;
+    c.osc_limit = 20;
     c.vote_threshold = 16;
     c.gate_threshold = 16;
     c.gap_timeout = 1024;
@@ -181,14 +320,14 @@ package trn_tb_pkg;
   endfunction
 
   // codes of one sweep
-  function automatic void sweep_codes(sweep_t s, output int codes[$]);
+  function automatic void sweep_codes(tb_sweep_t s, output int codes[$]);
     int step;
     step = (s.code_step == 0) ? 1 : int'(s.code_step);
     codes.delete();
     for (int c = int'(s.code_start); c <= int'(s.code_end); c += step) codes.push_back(c);
   endfunction
 
-  function automatic void sweep_vrefs(sweep_t s, output int vrefs[$]);
+  function automatic void sweep_vrefs(tb_sweep_t s, output int vrefs[$]);
     int step;
     step = (s.vref_step == 0) ? 1 : int'(s.vref_step);
     vrefs.delete();

@@ -7,9 +7,36 @@ module trn_tb_test;
   string    test_name;
   int       errors = 0;
   int       checks = 0;
-  trn_cfg_t cfg;
+  tb_cfg_t cfg;
   longint   t0;
   bit       pll_moves_expected = 0;
+
+  // device counts at the fall of each window request, and those of the last round whose ROUND event was seen
+  logic [15:0] window_count[NUM_CH][NUM_RANKS][2];
+  logic [15:0] round_count[NUM_CH][NUM_RANKS][2];
+
+  always @(negedge tb_trn_top.mc_phyupd_req) begin
+    for (int c = 0; c < NUM_CH; c++)
+      for (int r = 0; r < NUM_RANKS; r++)
+        for (int d = 0; d < 2; d++) window_count[c][r][d] = tb_trn_top.u_phy.osc_value(c, r, d);
+  end
+
+  // write bursts in flight, from the write-type command through the second wrdata_en cycle
+  int wr_owed[NUM_CH];
+  bit wr_busy[NUM_CH];
+
+  always @(posedge tb_trn_top.clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      bit write_cmd;
+      write_cmd = tb_trn_top.phy_cmd_valid[c] === 1'b1 && tb_trn_top.phy_prim[c] == '0
+                  && (tb_trn_top.phy_cmd[c] inside {CMD_WR, CMD_MWR}
+                      || (tb_trn_top.phy_cmd[c] == CMD_MPC && tb_trn_top.phy_op[c] == MPC_WR_FIFO));
+      if (tb_trn_top.mc_rst_n !== 1'b1) wr_owed[c] = 0;
+      wr_busy[c] = write_cmd || wr_owed[c] > 0;
+      if (write_cmd) wr_owed[c] += 2;
+      if (tb_trn_top.phy_wrdata_en[c] === 1'b1 && wr_owed[c] > 0) wr_owed[c]--;
+    end
+  end
 
   `include "trn_tb_truth.svh"
 
@@ -36,9 +63,9 @@ module trn_tb_test;
     if (err != exp_err) fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, exp_err));
   endtask
 
-  task automatic program_cfg(trn_cfg_t c);
+  task automatic program_cfg(tb_cfg_t c);
     logic [2:0][31:0] sw;
-    logic [4:0][31:0] spw;
+    logic [SP_WORDS-1:0][31:0] spw;
     reg_write(R_TRAIN, train_word(c));
     reg_write(R_DEV, {27'd0, c.byte_mode, 2'd0, 2'(c.ranks)});
     reg_write(R_TRK_CTRL, {16'd0, c.recenter_span, 2'd0, c.recenter_after_switch, c.trk_after_switch, c.gate_en,
@@ -59,7 +86,7 @@ module trn_tb_test;
     end
     for (int p = 0; p < NUM_SP; p++) begin
       spw = sp_words(c.sp[p]);
-      for (int w = 0; w < 5; w++) reg_write(R_SP + 12'(32 * p + 4 * w), spw[w]);
+      for (int w = 0; w < SP_WORDS; w++) reg_write(R_SP + 12'(32 * p + 4 * w), spw[w]);
     end
   endtask
 
@@ -121,39 +148,39 @@ module trn_tb_test;
     wait_status_low(ST_WIN_BUSY, 400, "window write");
   endtask
 
-  function automatic rank_codes_t unpack_words(logic [7:0][63:0] w);
-    rank_codes_t r;
+  function automatic tb_codes_t unpack_words(logic [7:0][63:0] w);
+    tb_codes_t r;
     for (int l = 0; l < LANES; l++) begin
       for (int b = 0; b < LANE_DQ; b++) begin
-        r.rd_dq[l][b] = w[W_RD_DQ0+l][8*b+:8];
-        r.wr_dq[l][b] = w[W_WR_DQ0+l][8*b+:8];
+        r.rd_dq[l][b] = w[CW_RD_DQ0+l][8*b+:8];
+        r.wr_dq[l][b] = w[CW_WR_DQ0+l][8*b+:8];
       end
-      r.rd_dq[l][8] = w[W_DMI_DQS][8*l+:8];
-      r.wr_dq[l][8] = w[W_DMI_DQS][8*(2+l)+:8];
-      r.wr_dqs[l] = w[W_DMI_DQS][8*(4+l)+:8];
-      r.gate[l] = w[W_DMI_DQS][8*(6+l)+:8];
-      r.rd_dqs[l] = w[W_READ][8*l+:8];
-      r.rd_vref[l] = w[W_READ][8*(2+l)+:8];
-      r.base[l] = w[W_DIE][32*l+:16];
-      r.k[l] = w[W_DIE][32*l+16+:16];
-      r.osc_applied[l] = w[W_CA][24+16*l+:16];
+      r.rd_dq[l][8] = w[CW_DMI_DQS][8*l+:8];
+      r.wr_dq[l][8] = w[CW_DMI_DQS][8*(2+l)+:8];
+      r.wr_dqs[l] = w[CW_DMI_DQS][8*(4+l)+:8];
+      r.gate[l] = w[CW_DMI_DQS][8*(6+l)+:8];
+      r.rd_dqs[l] = w[CW_READ][8*l+:8];
+      r.rd_vref[l] = w[CW_READ][8*(2+l)+:8];
+      r.d0[l] = w[CW_REF][16*l+:16];
+      r.e0_rd[l] = w[CW_REF][32+16*l+:16];
+      r.e0_gate[l] = w[CW_CA][24+16*l+:16];
     end
-    r.vref_dq = w[W_READ][39:32];
-    r.ca = w[W_CA][7:0];
-    r.cs = w[W_CA][15:8];
-    r.vref_ca = w[W_CA][23:16];
+    r.vref_dq = w[CW_READ][39:32];
+    r.ca = w[CW_CA][7:0];
+    r.cs = w[CW_CA][15:8];
+    r.vref_ca = w[CW_CA][23:16];
     return r;
   endfunction
 
-  task automatic read_rank(int sp, int ch, int rank, output rank_codes_t r);
+  task automatic read_rank(int sp, int ch, int rank, output tb_codes_t r);
     logic [7:0][63:0] w;
-    for (int i = 0; i < STORE_WORDS; i++) win_read(sp, ch, rank, i, w[i]);
+    for (int i = 0; i < CODE_WORDS; i++) win_read(sp, ch, rank, i, w[i]);
     r = unpack_words(w);
   endtask
 
   // codes at the phy ports of one rank
-  function automatic rank_codes_t port_codes(int ch, int rank);
-    rank_codes_t r;
+  function automatic tb_codes_t port_codes(int ch, int rank);
+    tb_codes_t r;
     r = '0;
     r.ca = tb_trn_top.phy_ca_code[ch][rank];
     r.cs = tb_trn_top.phy_cs_code[ch][rank];
@@ -166,8 +193,8 @@ module trn_tb_test;
     return r;
   endfunction
 
-  function automatic rank_codes_t default_codes(trn_cfg_t c);
-    rank_codes_t r;
+  function automatic tb_codes_t default_codes(tb_cfg_t c);
+    tb_codes_t r;
     r.ca = c.def_ca;
     r.cs = c.def_cs;
     r.vref_ca = c.def_vref_ca;
@@ -177,9 +204,9 @@ module trn_tb_test;
       r.gate[l] = c.def_gate;
       r.rd_dqs[l] = c.def_rd_dqs;
       r.rd_vref[l] = c.def_rd_vref;
-      r.base[l] = 0;
-      r.k[l] = 0;
-      r.osc_applied[l] = 0;
+      r.d0[l] = 0;
+      r.e0_rd[l] = 0;
+      r.e0_gate[l] = 0;
       for (int b = 0; b < LANE_BITS; b++) begin
         r.rd_dq[l][b] = c.def_dq;
         r.wr_dq[l][b] = c.def_dq;
@@ -189,17 +216,18 @@ module trn_tb_test;
   endfunction
 
   // fields the phy sees
-  function automatic rank_codes_t port_view(rank_codes_t r);
+  function automatic tb_codes_t port_view(tb_codes_t r);
     r.vref_ca = '0;
     r.vref_dq = '0;
-    r.base = '0;
-    r.k = '0;
-    r.osc_applied = '0;
+    r.d0 = '0;
+    r.e0_rd = '0;
+    r.e0_gate = '0;
     return r;
   endfunction
 
   `include "trn_tb_flow.svh"
   `include "trn_tb_tests.svh"
+  `include "trn_tb_drift.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";

@@ -26,16 +26,14 @@
   endtask
 
   // codes of every trained rank, read through the window, against the reference
-  rank_codes_t prior[NUM_CH][NUM_RANKS];
+  tb_codes_t prior[NUM_CH][NUM_RANKS];
 
-  rank_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
+  tb_codes_t trained[NUM_SP][NUM_CH][NUM_RANKS];
 
-  // oscillator changes applied to each lane since its write codes were trained
-  int applied_ref[NUM_SP][NUM_CH][NUM_RANKS][LANES];
 
   // every stored code of a set point against what training left there
   task automatic check_kept(int s, string what);
-    rank_codes_t got;
+    tb_codes_t got;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
@@ -50,28 +48,28 @@
     end
   endtask
 
-  function automatic logic [7:0][63:0] pack_words(rank_codes_t r);
+  function automatic logic [7:0][63:0] pack_words(tb_codes_t r);
     logic [7:0][63:0] w;
     w = '0;
     for (int l = 0; l < LANES; l++) begin
       for (int b = 0; b < LANE_DQ; b++) begin
-        w[W_RD_DQ0+l][8*b+:8] = r.rd_dq[l][b];
-        w[W_WR_DQ0+l][8*b+:8] = r.wr_dq[l][b];
+        w[CW_RD_DQ0+l][8*b+:8] = r.rd_dq[l][b];
+        w[CW_WR_DQ0+l][8*b+:8] = r.wr_dq[l][b];
       end
-      w[W_DMI_DQS][8*l+:8] = r.rd_dq[l][8];
-      w[W_DMI_DQS][8*(2+l)+:8] = r.wr_dq[l][8];
-      w[W_DMI_DQS][8*(4+l)+:8] = r.wr_dqs[l];
-      w[W_DMI_DQS][8*(6+l)+:8] = r.gate[l];
-      w[W_READ][8*l+:8] = r.rd_dqs[l];
-      w[W_READ][8*(2+l)+:8] = r.rd_vref[l];
-      w[W_DIE][32*l+:16] = r.base[l];
-      w[W_DIE][32*l+16+:16] = r.k[l];
-      w[W_CA][24+16*l+:16] = r.osc_applied[l];
+      w[CW_DMI_DQS][8*l+:8] = r.rd_dq[l][8];
+      w[CW_DMI_DQS][8*(2+l)+:8] = r.wr_dq[l][8];
+      w[CW_DMI_DQS][8*(4+l)+:8] = r.wr_dqs[l];
+      w[CW_DMI_DQS][8*(6+l)+:8] = r.gate[l];
+      w[CW_READ][8*l+:8] = r.rd_dqs[l];
+      w[CW_READ][8*(2+l)+:8] = r.rd_vref[l];
+      w[CW_REF][16*l+:16] = r.d0[l];
+      w[CW_REF][32+16*l+:16] = r.e0_rd[l];
+      w[CW_CA][24+16*l+:16] = r.e0_gate[l];
     end
-    w[W_READ][39:32] = r.vref_dq;
-    w[W_CA][7:0] = r.ca;
-    w[W_CA][15:8] = r.cs;
-    w[W_CA][23:16] = r.vref_ca;
+    w[CW_READ][39:32] = r.vref_dq;
+    w[CW_CA][7:0] = r.ca;
+    w[CW_CA][15:8] = r.cs;
+    w[CW_CA][23:16] = r.vref_ca;
     return w;
   endfunction
 
@@ -82,7 +80,7 @@
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         w = pack_words(trained[s][c][r]);
-        for (int i = 0; i < STORE_WORDS; i++) win_write(s, c, r, i, w[i]);
+        for (int i = 0; i < CODE_WORDS; i++) win_write(s, c, r, i, w[i]);
       end
     end
   endtask
@@ -98,7 +96,7 @@
   task automatic train_and_check(int s, logic [NUM_STEPS-1:0] steps, logic [NUM_RANKS-1:0] ranks = '1,
                                  logic [NUM_CH-1:0] chs = '1, logic [NUM_ERR-1:0] more_errs = '0,
                                  logic [NUM_STEPS-1:0] applied = '1, logic [NUM_RANKS-1:0] skipped = '0);
-    rank_codes_t got;
+    tb_codes_t got;
     expect_t e;
     logic [LANES*NUM_CH-1:0] eye_lanes;
     logic [LANES*NUM_CH-1:0] edge_lanes;
@@ -111,13 +109,23 @@
     edge_lanes = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
+        logic [NUM_STEPS-1:0] ran;
         if (!(cfg.ranks[r] && ranks[r] && chs[c])) continue;
-        e = ref_start(s, c, r, (skipped[r] ? '0 : steps & applied), prior[c][r]);
+        ran = skipped[r] ? '0 : steps & applied;
+        e = ref_start(s, c, r, ran, prior[c][r]);
+        if (ran[STEP_BASE]) ref_base(s, c, r, e);
         read_rank(s, c, r, got);
-        check_rank("training", s, c, r, (skipped[r] ? '0 : steps & applied), got, e);
+        check_rank("training", s, c, r, ran, got, e);
         trained[s][c][r] = got;
-        for (int l = 0; l < LANES; l++) applied_ref[s][c][r][l] = e.codes.osc_applied[l];
-        if (s == tb_trn_top.u_mc.sp) check_ports(c, r, got, "active codes");
+        if (s == tb_trn_top.u_mc.sp) begin
+          for (int l = 0; l < LANES; l++) begin
+            if (ran[STEP_WREYE] && e.lane_has_write[l]) begin
+              ref_wo[c][r][l] = 0;
+              ref_wo_known[c][r][l] = 1;
+            end
+          end
+          check_tracked(s, c, r, got, "active codes");
+        end
         for (int l = 0; l < LANES; l++) begin
           eye_lanes[2*c+l] |= e.lane_err[l];
           edge_lanes[2*c+l] |= e.edge_err[l];
@@ -133,6 +141,52 @@
       fail($sformatf("LANE_ERR %h, expected eye %b edge %b", lane_err, eye_lanes, edge_lanes));
   endtask
 
+  // BASE: D and d0 from the count of each lane, the write offset 0
+  task automatic ref_base(int s, int c, int r, ref expect_t e);
+    logic [31:0] counts;
+    reg_read(R_OSC_COUNT + 12'(8 * c + 4 * r), counts);
+    $display("BASE sp%0d ch%0d rank %0d: OSC_COUNT %h", s, c, r, counts);
+
+    // with x16 dies lane 1 takes the count of byte 0, the same as lane 0
+    if (!cfg.byte_mode && counts[31:16] !== counts[15:0])
+      fail($sformatf("BASE sp%0d ch%0d rank %0d: OSC_COUNT lane 1 %0d differs from lane 0 %0d with x16 dies", s, c, r,
+                     counts[31:16], counts[15:0]));
+    for (int l = 0; l < LANES; l++) begin
+      int count;
+      int m;
+      count = int'(counts[16*(cfg.byte_mode ? l : 0)+:16]);
+      if (tb_trn_top.u_phy.u_phy.osc_fault[c][r][cfg.byte_mode ? l : 0] != trn_phy_pkg::OSC_NORMAL) continue;
+      if (!count_ok(c, r, l, s, count))
+        fail($sformatf("BASE sp%0d ch%0d rank %0d lane %0d: count %0d, the device counts about %0d", s, c, r, l, count,
+                       tb_trn_top.u_phy.expected_count(c, r, cfg.byte_mode ? l : 0,
+                                                       real'(cfg.sp[s].osc_run) * real'(fly_tb_pkg::PERIOD_PS[s]) / 1000.0)));
+      if (count == 0 || count == 16'hffff) continue;
+      m = delay_of(int'(cfg.sp[s].osc_ps), count);
+      e.codes.d0[l] = 16'(m);
+      e.d0_free[l] = 0;
+      ref_d[c][r][l] = m;
+      ref_d_measured[c][r][l] = 1;
+      ref_d_known[c][r][l] = 1;
+      ref_cand_held[c][r][l] = 0;
+      ref_wo[c][r][l] = 0;
+      ref_wo_known[c][r][l] = 1;
+    end
+  endtask
+
+  // ports of the active set point against its stored codes plus the offsets the testbench expects
+  task automatic check_tracked(int s, int c, int r, tb_codes_t stored, string what);
+    tb_codes_t seen;
+    tb_codes_t want;
+    seen = port_codes(c, r);
+    want = tracked_view(s, c, r, stored, seen);
+    checks++;
+    if (seen !== want) begin
+      fail($sformatf("%s: ch%0d rank %0d codes at the phy ports differ from trained plus offset", what, c, r));
+      show_codes("seen", seen);
+      show_codes("expected", want);
+    end
+  endtask
+
   // bring-up: default fill, first switch, one set point with every step
   task automatic test_bringup();
     mission_cfg();
@@ -143,7 +197,7 @@
 
   // stored codes of a set point drive the phy once it is active
   task automatic check_active(int s, string what);
-    rank_codes_t stored;
+    tb_codes_t stored;
     logic [31:0] st;
     reg_read(R_STATUS, st);
     checks++;
@@ -152,7 +206,7 @@
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
         read_rank(s, c, r, stored);
-        check_ports(c, r, stored, what);
+        check_tracked(s, c, r, stored, what);
       end
     end
   endtask
@@ -179,41 +233,21 @@
     end
   endtask
 
-  // software's K per die from the trained base count: run / (2 base^2) ps per count, in codes, 12 fraction bits
-  task automatic set_k(int s);
-    logic [63:0] w;
-    real run_ps;
-    real code_ps;
-    run_ps = real'(cfg.sp[s].osc_run) * real'(fly_tb_pkg::PERIOD_PS[s]);
-    code_ps = tb_trn_top.u_phy.code_delay_ps(s);
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!cfg.ranks[r]) continue;
-        win_read(s, c, r, W_DIE, w);
-        for (int l = 0; l < LANES; l++) begin
-          real base;
-          int k;
-          base = real'(w[32*l+:16]);
-          k = (base > 0.0) ? int'(4096.0 * run_ps / (2.0 * base * base * code_ps) + 0.5) : 0;
-          if (k > 65535) k = 65535;
-          w[32*l+16+:16] = 16'(k);
-        end
-        win_write(s, c, r, W_DIE, w);
-      end
-    end
-  endtask
-
   task automatic program_tracking();
     reg_write(R_TRK_CTRL, {16'd0, cfg.recenter_span, 2'd0, cfg.recenter_after_switch, cfg.trk_after_switch,
                            cfg.gate_en, cfg.rd_en, cfg.osc_timer, cfg.osc_en});
     reg_write(R_OSC_LIMIT, {4'd0, cfg.osc_limit, 4'd0, cfg.osc_threshold});
     reg_write(R_VOTE, {cfg.gap_timeout, cfg.gate_threshold, cfg.vote_threshold});
     for (int p = 0; p < NUM_SP; p++) reg_write(R_SP + 12'(32 * p + 16), sp_words(cfg.sp[p])[4]);
+    if (cfg.osc_en && (cfg.trk_after_switch || cfg.sp[0].osc_interval != 0 || cfg.sp[1].osc_interval != 0
+                       || cfg.sp[2].osc_interval != 0))
+      drift_unknown();
+    if (cfg.rd_en || cfg.gate_en) ref_e_known = 0;
   endtask
 
   // write codes against the drifting write eye, within the tracking tolerance
   task automatic check_write_tracking(int s, int tolerance, string what);
-    rank_codes_t got;
+    tb_codes_t got;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
@@ -233,7 +267,7 @@
   endtask
 
   task automatic check_read_tracking(int s, int tolerance, string what);
-    rank_codes_t got;
+    tb_codes_t got;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
@@ -273,15 +307,13 @@
   endtask
 
   // write tracking under drift of tDQS2DQ alone, with traffic
-  task automatic test_osc_drift(logic [NUM_RANKS-1:0] ranks, bit byte_mode, real rate, int us, bit two_bases);
+  task automatic test_osc_drift(logic [NUM_RANKS-1:0] ranks, bit byte_mode, real rate, int us, bit two_delays);
     int first;
-    logic [63:0] die_word[NUM_CH][NUM_RANKS];
-    real trained_ps[NUM_CH][NUM_RANKS][2];
     cfg.ranks = ranks;
     cfg.byte_mode = byte_mode;
     mission_cfg();
     bring_up();
-    if (two_bases) begin
+    if (two_delays) begin
       for (int c = 0; c < NUM_CH; c++) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
           tb_trn_top.u_phy.set_dqs2dq(c, r, 0, 300.0);
@@ -290,18 +322,10 @@
       end
     end
     train_and_check(0, 6'h3f);
-    set_k(0);
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!cfg.ranks[r]) continue;
-        win_read(0, c, r, W_DIE, die_word[c][r]);
-        for (int d = 0; d < 2; d++) trained_ps[c][r][d] = tb_trn_top.u_phy.dqs2dq_ps(c, r, d);
-      end
-    end
     cfg.osc_en = 1;
     cfg.sp[0].osc_interval = 4;
     cfg.osc_threshold = 1;
-    cfg.osc_limit = 32;
+    cfg.osc_limit = 20;
     program_tracking();
     irq_clear();
     first = tb_trn_top.u_mc.window_lens.size();
@@ -312,7 +336,7 @@
     end
     for (int i = 0; i < us / 10; i++) begin
       traffic_for(int'(10000.0 / 1.875));
-      check_osc_tracking(die_word, trained_ps, $sformatf("after %0d us of drift", 10 * (i + 1)));
+      check_osc_tracking(0, 1, $sformatf("after %0d us of drift", 10 * (i + 1)));
       check_read_held(0, 0, $sformatf("after %0d us of drift", 10 * (i + 1)));
     end
     expect_errors('0, "write tracking");
@@ -320,53 +344,79 @@
     if (tb_trn_top.u_mc.window_lens.size() - first < us / 4)
       fail($sformatf("only %0d tracking rounds in %0d us", tb_trn_top.u_mc.window_lens.size() - first, us));
 
-    // with the rounds stopped, every write code is its trained value plus the lane's applied sum
+    // with the rounds stopped, the stored codes are the trained ones and the ports carry the last offset
     cfg.osc_en = 0;
     program_tracking();
     wait_idle(ST_TRK_BUSY, 4000, "last oscillator round", 8);
-    check_applied_sum(0, "after the drift");
+    cycles(400);
+    check_kept(0, "after the drift");
+    check_osc_tracking(0, 0, "after the drift, rounds stopped");
   endtask
 
-  // Write codes at set point 0 under tDQS2DQ drift, against two references. The rounds' arithmetic on the
-  // device's last count must match within one code, which covers a round caught between its count and its
-  // write. Against the eye, the linear K leaves m x (d - d0) / d codes (m the move in codes, d0 the delay at
-  // training, d now) on top of the three codes of lag and rounding, so that much more is allowed.
-  task automatic check_osc_tracking(logic [63:0] die_word[NUM_CH][NUM_RANKS], real trained_ps[NUM_CH][NUM_RANKS][2],
-                                    string what);
-    rank_codes_t got;
+  // A check may only use the counts of a round whose ROUND event was seen, with its offsets applied in the
+  // write gap after it. While rounds run, the check waits for the next event.
+  task automatic settle_round(string what);
+    reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_ROUND));
+    wait_round(what);
+    write_gap();
+  endtask
+
+  // no round running or due: new counts since the last round seen must come with a ROUND event
+  task automatic rounds_quiet(string what);
+    logic [31:0] st;
+    irq_status(st);
+    if (st[IRQ_EV0+EV_ROUND]) round_count = window_count;
+    else if (window_count != round_count) fail($sformatf("%s: counts read with no ROUND event since", what));
+    write_gap();
+  endtask
+
+  task automatic write_gap();
+    for (int c = 0; c < NUM_CH; c++) while (wr_busy[c]) cycles(1);
+    cycles(3);
+  endtask
+
+  // Write codes of set point s against the arithmetic of the specification on the counts of the last round
+  // seen, and against the eye within OSC_THRESHOLD + 1 codes plus the drift since that count.
+  task automatic check_osc_tracking(int s, bit rounds_running, string what);
+    tb_codes_t stored[NUM_CH][NUM_RANKS];
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) if (cfg.ranks[r]) read_rank(s, c, r, stored[c][r]);
+    end
+    if (rounds_running) settle_round(what);
+    else rounds_quiet(what);
+
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
+        tb_codes_t got;
         if (!cfg.ranks[r]) continue;
         got = port_codes(c, r);
         checks++;
         for (int l = 0; l < LANES; l++) begin
           int d;
-          int base;
-          int k;
           int count;
-          longint target;
-          real now_ps;
-          real moved;
-          int slack;
+          int m;
+          int off;
+          int lag;
+          int allowed;
           d = cfg.byte_mode ? l : 0;
-          base = int'(die_word[c][r][32*l+:16]);
-          k = int'(die_word[c][r][32*l+16+:16]);
-          count = int'(tb_trn_top.u_phy.osc_value(c, r, d));
-          target = (longint'(k) * longint'(base - count)) >>> 12;
-          now_ps = tb_trn_top.u_phy.dqs2dq_ps(c, r, d);
-          moved = (now_ps - trained_ps[c][r][d]) / tb_trn_top.u_phy.code_delay_ps(0);
-          slack = 3 + int'($ceil(abs_real(moved * (now_ps - trained_ps[c][r][d]) / now_ps)));
+          count = int'(round_count[c][r][d]);
+          m = delay_of(int'(cfg.sp[s].osc_ps), count);
+          off = (stored[c][r].d0[l] == 0) ? 0 : offset_of(code_scale(s), m, int'(stored[c][r].d0[l]));
+          lag = int'($ceil(abs_real(tb_trn_top.u_phy.dqs2dq_ps(c, r, d) - real'(m) / 16.0)
+                           / tb_trn_top.u_phy.code_delay_ps(s)));
+          allowed = int'((cfg.osc_threshold == 0) ? 1 : cfg.osc_threshold) + 1 + lag;
           for (int b = 0; b < LANE_BITS; b++) begin
             int want;
             real centre;
-            want = sat_code(int'(trained[0][c][r].wr_dq[l][b]) + int'(target));
-            if (abs_int(int'(got.wr_dq[l][b]) - want) > 1)
-              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, the rounds give %0d (count %0d)", what,
-                             c, r, l, b, got.wr_dq[l][b], want, count));
-            centre = tb_trn_top.u_phy.wr_centre(0, c, r, l, b);
-            if (abs_int(int'(got.wr_dq[l][b]) - int'($floor(centre))) > slack)
+            want = sat_code(int'(stored[c][r].wr_dq[l][b]) + off);
+            if (int'(got.wr_dq[l][b]) != want)
+              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus offset %0d (count %0d, d0 %0d)",
+                             what, c, r, l, b, got.wr_dq[l][b], stored[c][r].wr_dq[l][b], off, count,
+                             stored[c][r].d0[l]));
+            centre = tb_trn_top.u_phy.wr_centre(s, c, r, l, b);
+            if (abs_int(int'(got.wr_dq[l][b]) - int'($floor(centre))) > allowed)
               fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, eye centre now %0.1f, allowed %0d",
-                             what, c, r, l, b, got.wr_dq[l][b], centre, slack));
+                             what, c, r, l, b, got.wr_dq[l][b], centre, allowed));
           end
         end
       end
@@ -375,7 +425,7 @@
 
   // codes that tracking must leave alone: write DQS always, and the read codes (within slack) and vref
   task automatic check_read_held(int s, int slack, string what);
-    rank_codes_t got;
+    tb_codes_t got;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
@@ -390,27 +440,6 @@
           if (abs_int(int'(got.rd_dqs[l]) - int'(trained[s][c][r].rd_dqs[l])) > slack)
             fail($sformatf("%s: ch%0d rank %0d lane %0d read DQS code %0d, trained %0d", what, c, r, l,
                            got.rd_dqs[l], trained[s][c][r].rd_dqs[l]));
-        end
-      end
-    end
-  endtask
-
-  task automatic check_applied_sum(int s, string what);
-    rank_codes_t got;
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!cfg.ranks[r]) continue;
-        read_rank(s, c, r, got);
-        checks++;
-        for (int l = 0; l < LANES; l++) begin
-          for (int b = 0; b < LANE_BITS; b++) begin
-            int want;
-            want = sat_code(int'(trained[s][c][r].wr_dq[l][b]) + int'($signed(got.osc_applied[l])));
-            if (int'(got.wr_dq[l][b]) != want)
-              fail($sformatf("%s: ch%0d rank %0d lane %0d bit %0d write code %0d, trained %0d plus applied %0d", what,
-                             c, r, l, b, got.wr_dq[l][b], trained[s][c][r].wr_dq[l][b],
-                             $signed(got.osc_applied[l])));
-          end
         end
       end
     end
@@ -450,44 +479,99 @@
     end
   endtask
 
-  function automatic int sat_applied(int v);
-    if (v > 32767) return 32767;
-    if (v < -32768) return -32768;
-    return v;
-  endfunction
 
-  // applied sums of word 7 against the reference
-  task automatic check_applied(int s, int c, int r, logic [63:0] ca_word, string what);
-    for (int l = 0; l < LANES; l++) begin
-      int seen;
-      seen = int'($signed(ca_word[24+16*l+:16]));
-      checks++;
-      if (seen != applied_ref[s][c][r][l])
-        fail($sformatf("%s: ch%0d rank %0d lane %0d applied sum %0d, expected %0d", what, c, r, l, seen,
-                       applied_ref[s][c][r][l]));
-    end
-  endtask
-
-  // one oscillator round, checked against the arithmetic of the specification
-  task automatic osc_round(int s, logic [NUM_ERR-1:0] expected_errors, string what);
-    rank_codes_t old_codes[NUM_CH][NUM_RANKS];
-    logic [63:0] die_word[NUM_CH][NUM_RANKS];
-    logic [63:0] ca_word;
+  // One round on request, against the rules of the specification: the count read gives M, D follows M within
+  // OSC_LIMIT, a step beyond it is held as a candidate and confirmed by a second round at once, and an offset
+  // that moves by OSC_THRESHOLD or more is applied. Traffic is off, so every offset finds its gap at once.
+  task automatic osc_round(int s, logic [NUM_ERR-1:0] expected_errors, string what, bit check_scenario = 1);
+    tb_codes_t stored[NUM_CH][NUM_RANKS];
     logic [31:0] counts;
     logic [31:0] st;
     logic [NUM_ERR-1:0] errs;
-    int n;
+    int rounds;
+    int windows;
+    bit confirm;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (!cfg.ranks[r]) continue;
-        old_codes[c][r] = port_codes(c, r);
-        win_read(s, c, r, W_DIE, die_word[c][r]);
-        win_read(s, c, r, W_CA, ca_word);
-        check_applied(s, c, r, ca_word, $sformatf("%s, before the round", what));
+        read_rank(s, c, r, stored[c][r]);
+        check_tracked(s, c, r, stored[c][r], $sformatf("%s, before the round", what));
       end
     end
     irq_clear();
+    windows = tb_trn_top.u_mc.windows;
     command(CMD_OSC_NOW);
+    wait_round(what);
+
+    // a round whose result is held as a candidate is followed by its confirming round
+    errs = '0;
+    confirm = 0;
+    irq_status(st);
+    if (st[ERR_OSC_LIMIT]) begin
+      reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_ROUND));
+      wait_round({what, ", confirming round"});
+      confirm = 1;
+    end
+    wait_idle(ST_TRK_BUSY, 4000, "oscillator round", 8);
+    cycles(300);
+    checks++;
+    if (tb_trn_top.u_mc.windows - windows != 1 + int'(confirm))
+      fail($sformatf("%s: %0d windows for the round", what, tb_trn_top.u_mc.windows - windows));
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        tb_codes_t now_stored;
+        if (!cfg.ranks[r]) continue;
+        reg_read(R_OSC_COUNT + 12'(8 * c + 4 * r), counts);
+        for (int l = 0; l < LANES; l++) begin
+          int count;
+          int m;
+          int d_before;
+          count = int'(counts[16*l+:16]);
+          d_before = ref_d[c][r][l];
+          if (!count_ok(c, r, l, s, count) && tb_trn_top.u_phy.u_phy.osc_fault[c][r][cfg.byte_mode ? l : 0] == 0)
+            fail($sformatf("%s: ch%0d rank %0d lane %0d count %0d, the device counts about %0d", what, c, r, l, count,
+                           tb_trn_top.u_phy.expected_count(c, r, cfg.byte_mode ? l : 0,
+                                                           real'(cfg.sp[s].osc_run) * real'(fly_tb_pkg::PERIOD_PS[s]) / 1000.0)));
+          if (count == 0 || count == 16'hffff) begin
+            errs[ERR_OSC_COUNT] = 1;
+            continue;
+          end
+          m = delay_of(int'(cfg.sp[s].osc_ps), count);
+          if (osc_result(c, r, l, m)) begin
+            errs[ERR_OSC_LIMIT] = 1;
+            if (confirm) void'(osc_result(c, r, l, m));
+          end
+          if (ref_d[c][r][l] != d_before) begin
+            int now_offset;
+            now_offset = write_offset_of(s, c, r, l, int'(stored[c][r].d0[l]));
+            if (abs_int(now_offset - ref_wo[c][r][l]) >= int'((cfg.osc_threshold == 0) ? 1 : cfg.osc_threshold))
+              ref_wo[c][r][l] = now_offset;
+          end
+          for (int b = 0; b < LANE_BITS; b++) begin
+            int v;
+            v = int'(stored[c][r].wr_dq[l][b]) + ref_wo[c][r][l];
+            if (v != sat_code(v)) errs[ERR_CLAMP] = 1;
+          end
+          $display("%s: ch%0d rank %0d lane %0d count %0d M %0d D %0d d0 %0d offset %0d", what, c, r, l, count, m,
+                   ref_d[c][r][l], stored[c][r].d0[l], ref_wo[c][r][l]);
+        end
+        check_tracked(s, c, r, stored[c][r], what);
+        read_rank(s, c, r, now_stored);
+        if (now_stored !== stored[c][r]) begin
+          fail($sformatf("%s: ch%0d rank %0d stored codes changed by the round", what, c, r));
+          show_codes("seen", now_stored);
+          show_codes("before", stored[c][r]);
+        end
+      end
+    end
+    if (check_scenario && errs !== expected_errors)
+      fail($sformatf("%s: the scenario should raise %b, the reference predicts %b", what, expected_errors, errs));
+    expect_errors(errs, what);
+  endtask
+
+  task automatic wait_round(string what);
+    logic [31:0] st;
+    int n;
     n = 0;
     do begin
       cycles(32);
@@ -495,65 +579,28 @@
       n++;
     end while (!st[IRQ_EV0+EV_ROUND] && n < 200);
     if (!st[IRQ_EV0+EV_ROUND]) fail($sformatf("%s: no ROUND event", what));
-    wait_idle(ST_TRK_BUSY, 4000, "oscillator round", 8);
-    errs = '0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_codes_t want;
-        rank_codes_t got;
-        if (!cfg.ranks[r]) continue;
-        reg_read(R_OSC_COUNT + 12'(8 * c + 4 * r), counts);
-        want = old_codes[c][r];
-        for (int l = 0; l < LANES; l++) begin
-          int count;
-          int base;
-          int k;
-          longint target;
-          longint change;
-          count = int'(counts[16*l+:16]);
-          base = int'(die_word[c][r][32*l+:16]);
-          k = int'(die_word[c][r][32*l+16+:16]);
-          if (!count_ok(c, r, l, s, count) && tb_trn_top.u_phy.u_phy.osc_fault[c][r][cfg.byte_mode ? l : 0] == 0)
-            fail($sformatf("%s: ch%0d rank %0d lane %0d count %0d, the device counts about %0d", what, c, r, l, count,
-                           tb_trn_top.u_phy.expected_count(c, r, cfg.byte_mode ? l : 0,
-                                                           real'(cfg.sp[s].osc_run) * real'(fly_tb_pkg::PERIOD_PS[s]) / 1000.0)));
-          if (k == 0) continue;
-          if (count == 0 || count == 16'hffff) begin
-            errs[ERR_OSC_COUNT] = 1;
-            continue;
-          end
-          target = (longint'(k) * longint'(base - count)) >>> 12;
-          change = target - longint'(applied_ref[s][c][r][l]);
-          if (abs_int(int'(change)) > int'(cfg.osc_limit)) begin
-            errs[ERR_OSC_LIMIT] = 1;
-            continue;
-          end
-          if (change == 0 || abs_int(int'(change)) < int'((cfg.osc_threshold == 0) ? 1 : cfg.osc_threshold)) continue;
-          for (int b = 0; b < LANE_BITS; b++) begin
-            int v;
-            v = int'(want.wr_dq[l][b]) + int'(change);
-            if (v != sat_code(v)) errs[ERR_CLAMP] = 1;
-            want.wr_dq[l][b] = CODE_W'(sat_code(v));
-          end
-          applied_ref[s][c][r][l] = sat_applied(applied_ref[s][c][r][l] + int'(change));
-          $display("%s: ch%0d rank %0d lane %0d base %0d count %0d k %0d target %0d change %0d", what, c, r, l, base,
-                   count, k, target, change);
-        end
-        got = port_codes(c, r);
-        checks++;
-        if (got !== want) begin
-          fail($sformatf("%s: ch%0d rank %0d codes after the round differ from the specified change", what, c, r));
-          show_codes("seen", got);
-          show_codes("expected", want);
-        end
-        win_read(s, c, r, W_CA, ca_word);
-        check_applied(s, c, r, ca_word, $sformatf("%s, after the round", what));
-      end
-    end
-    if (errs !== expected_errors)
-      fail($sformatf("%s: the scenario should raise %b, the reference predicts %b", what, expected_errors, errs));
-    expect_errors(errs, what);
+    round_count = window_count;
   endtask
+
+  // one measurement of a die against the drift state; returns whether it was held as a candidate
+  function automatic bit osc_result(int c, int r, int l, int m);
+    int limit;
+    limit = 16 * int'(cfg.osc_limit);
+    if (!ref_d_measured[c][r][l] || abs_int(m - ref_d[c][r][l]) <= limit) begin
+      ref_d[c][r][l] = m;
+      ref_d_measured[c][r][l] = 1;
+      ref_cand_held[c][r][l] = 0;
+      return 0;
+    end
+    if (ref_cand_held[c][r][l] && abs_int(m - ref_cand[c][r][l]) <= limit) begin
+      ref_d[c][r][l] = m;
+      ref_cand_held[c][r][l] = 0;
+      return 0;
+    end
+    ref_cand[c][r][l] = m;
+    ref_cand_held[c][r][l] = 1;
+    return 1;
+  endfunction
 
   task automatic set_delay_all(real ps0, real ps1);
     for (int c = 0; c < NUM_CH; c++) begin
@@ -566,9 +613,6 @@
 
   // oscillator arithmetic, limit, bad counts and clamping, one round at a time
   task automatic test_osc_rounds();
-    real d0;
-    real d1;
-    rank_codes_t w;
     logic [63:0] word;
     cfg.ranks = 2'b11;
     cfg.byte_mode = 1;
@@ -576,7 +620,6 @@
     bring_up();
     set_delay_all(400.0, 500.0);
     train_and_check(0, 6'h3f);
-    set_k(0);
     cfg.osc_en = 1;
     cfg.osc_threshold = 2;
     cfg.osc_limit = 20;
@@ -587,20 +630,21 @@
     osc_round(0, '0, "drift of 12 and 15 ps");
     osc_round(0, '0, "the same drift again");
     set_delay_all(520.0, 640.0);
-    osc_round(0, 10'(1) << ERR_OSC_LIMIT, "drift beyond the limit");
+    osc_round(0, err_bit(ERR_OSC_LIMIT), "step beyond the limit, confirmed by a second round");
     set_delay_all(412.0, 515.0);
     tb_trn_top.u_phy.fault_osc_count(0, 0, 0, trn_phy_pkg::OSC_ZERO);
     tb_trn_top.u_phy.fault_osc_count(1, 1, 1, trn_phy_pkg::OSC_SATURATED);
-    osc_round(0, 10'(1) << ERR_OSC_COUNT, "zero and saturated counts");
+    osc_round(0, err_bit(ERR_OSC_COUNT) | err_bit(ERR_OSC_LIMIT), "zero and saturated counts, and a step back");
     tb_trn_top.u_phy.fault_osc_count(0, 0, 0, trn_phy_pkg::OSC_NORMAL);
     tb_trn_top.u_phy.fault_osc_count(1, 1, 1, trn_phy_pkg::OSC_NORMAL);
+    osc_round(0, err_bit(ERR_OSC_LIMIT), "the faulted dies back");
 
-    // codes near the top of their range, then a positive change
-    win_read(0, 1, 0, W_WR_DQ0, word);
+    // a trained code near the top of its range, then a positive change
+    win_read(0, 1, 0, CW_WR_DQ0, word);
     word[7:0] = 8'd253;
-    win_write(0, 1, 0, W_WR_DQ0, word);
-    set_delay_all(430.0, 540.0);
-    osc_round(0, 10'(1) << ERR_CLAMP, "change that clamps");
+    win_write(0, 1, 0, CW_WR_DQ0, word);
+    set_delay_all(430.0, 530.0);
+    osc_round(0, err_bit(ERR_CLAMP), "change that clamps");
   endtask
 
   localparam logic [NUM_STEPS-1:0] S_CBT = 6'h01;
@@ -637,10 +681,11 @@
     train_and_check(0, S_CBT | S_WL | S_GATE);
     tb_trn_top.u_phy.fault_closed_eye(trn_phy_pkg::PATH_RD, 0, 0, 0, 1, 3);
     train_and_check(0, S_RDEYE);
-    // the write eye on channel 1 only, because the closed read bit of channel 0 would fail every write point;
-    // the closed write bit fails at every vref, so every vref ties at a narrowest width of 0
+
+    // the closed read bit fails every write point of its bit, and the closed write bit of channel 1 fails at
+    // every vref, so every vref ties at a narrowest width of 0
     tb_trn_top.u_phy.fault_closed_eye(trn_phy_pkg::PATH_WR, 0, 1, 0, 0, 5);
-    train_and_check(0, S_WREYE, '1, 2'b10);
+    train_and_check(0, S_WREYE);
   endtask
 
   task automatic test_err_edge();
@@ -698,7 +743,7 @@
                                logic [NUM_CH-1:0] chs, string what);
     int windows;
     logic [31:0] st;
-    trn_cfg_t saved;
+    tb_cfg_t saved;
     saved = cfg;
     windows = tb_trn_top.u_mc.windows;
     cfg.steps = steps;
@@ -756,14 +801,14 @@
     mission_cfg();
     bring_up();
     train_and_check(0, 6'h3f);
-    win_read(0, 0, 0, W_READ, word);
+    win_read(0, 0, 0, CW_READ, word);
     cfg.steps = S_RDEYE;
     reg_write(R_TRAIN, train_word(cfg));
     command(CMD_START);
     cycles(300);
     reg_read(R_STATUS, st);
     if (!st[ST_BUSY]) fail("training not running when the code write is tried");
-    reg_write(R_WIN_ADDR, {25'd0, 2'd0, 1'd0, 1'd0, 3'(W_READ)});
+    reg_write(R_WIN_ADDR, {25'd0, 2'd0, 1'd0, 1'd0, 3'(CW_READ)});
     reg_write(R_WIN_DATA_LO, ~word[31:0]);
     reg_write(R_WIN_CMD, 32'h2, 1);
     reg_write(R_WIN_ADDR, {25'd0, 2'd3, 1'd0, 1'd0, 3'd0}, 1);
@@ -771,11 +816,11 @@
     reg_write(R_IRQ_STATUS + 12'h2, 32'h0, 1);
     reg_write(R_STATUS, 32'h0, 1);
     reg_write(12'h058, 32'h0, 1);
-    win_read(0, 0, 0, W_READ, again);
+    win_read(0, 0, 0, CW_READ, again);
     wait_idle(ST_BUSY, 2_000_000, "training", 256);
     cfg.trn_deadline = 32'h0100_0000;
     train_and_check(0, S_WREYE);
-    win_read(0, 0, 0, W_READ, again);
+    win_read(0, 0, 0, CW_READ, again);
     checks++;
     if (again[31:0] === ~word[31:0]) fail("a refused code write changed the word");
   endtask
@@ -799,7 +844,7 @@
     checks++;
     if (st[NUM_ERR-1:0] !== '0 || !st[IRQ_EV0+EV_DONE]) fail($sformatf("abort: IRQ_STATUS %h, expected DONE alone", st));
     for (int c = 0; c < NUM_CH; c++) begin
-      rank_codes_t got;
+      tb_codes_t got;
       read_rank(0, c, 0, got);
       if (got !== prior[c][0]) fail($sformatf("abort: ch%0d codes changed by the cut step", c));
     end
@@ -813,7 +858,6 @@
     mission_cfg();
     bring_up();
     train_and_check(0, 6'h3f);
-    set_k(0);
     cfg.osc_en = 1;
     program_tracking();
     irq_clear();
@@ -824,6 +868,7 @@
   task automatic osc_now_and_wait(string what);
     logic [31:0] st;
     int n;
+    drift_unknown();
     reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_ROUND));
     command(CMD_OSC_NOW);
     n = 0;
@@ -833,6 +878,7 @@
       n++;
     end while (!st[IRQ_EV0+EV_ROUND] && n < 400);
     if (!st[IRQ_EV0+EV_ROUND]) fail($sformatf("%s: no ROUND event", what));
+    round_count = window_count;
   endtask
 
   // refresh or precharge just before the acknowledge; the device checks the unit's first command against it
@@ -911,7 +957,7 @@
 
   // From the second cycle after a withdrawn acknowledge the ports carry the active codes, because the controller
   // may send traffic to the rank under training at once. The check ends at the next acknowledge.
-  task automatic check_withdrawn_codes(rank_codes_t active[NUM_CH][NUM_RANKS], int span);
+  task automatic check_withdrawn_codes(tb_codes_t active[NUM_CH][NUM_RANKS], int span);
     logic ack_q;
     logic req_q;
     bit reported[NUM_CH][NUM_RANKS];
@@ -943,7 +989,7 @@
 
   // the controller withdraws its acknowledge in a training window
   task automatic test_withdraw();
-    rank_codes_t active[NUM_CH][NUM_RANKS];
+    tb_codes_t active[NUM_CH][NUM_RANKS];
     mission_cfg();
     cfg.ranks = 2'b01;
     bring_up();
@@ -1000,13 +1046,12 @@
   // reset of the unit alone; an apb access and a controller access start in the first cycle after it
   task automatic unit_reset(int length, bit controller_access, int access_rank, string what,
                             bit from_prior = 0, bit codes_held = 1, bit access_data = 1);
-    rank_codes_t held[NUM_CH][NUM_RANKS];
+    tb_codes_t held[NUM_CH][NUM_RANKS];
     logic [31:0] id;
     bit err;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int r = 0; r < NUM_RANKS; r++) held[c][r] = from_prior ? port_view(prior[c][r]) : port_codes(c, r);
     end
-    tb_trn_top.u_mc.stray_ok_until = tb_trn_top.u_mc.edge_n + length + 64;
     @(posedge tb_trn_top.clk);
     tb_trn_top.trn_rst_n <= 0;
     repeat (length) begin
@@ -1097,7 +1142,6 @@
     mission_cfg();
     bring_up();
     train_and_check(0, 6'h3f);
-    set_k(0);
     cfg.osc_en = 1;
     program_tracking();
     osc_round(0, '0, "first tracking round");
@@ -1204,7 +1248,6 @@
       cycles($urandom_range(500, 4000));
       unit_reset($urandom_range(2, 20), 0, 0, $sformatf("reset %0d under traffic", i));
       reprogram();
-      set_k(0);
       program_tracking();
     end
 
@@ -1298,7 +1341,7 @@
     end
     train_and_check(0, 6'h3f);
     for (int c = 0; c < NUM_CH; c++) begin
-      rank_codes_t got;
+      tb_codes_t got;
       read_rank(0, c, 0, got);
       $display("ch%0d vref_ca %0d (model best %0d), vref_dq %0d (best %0d), rd_vref %0d/%0d (best %0d/%0d)", c,
                got.vref_ca, tb_trn_top.u_phy.best_vref_ca(0, c, 0), got.vref_dq, tb_trn_top.u_phy.best_vref_dq(0, c, 0),
@@ -1332,10 +1375,102 @@
     end
   endtask
 
-  // re-centring pass after a small move of the read eyes
-  task automatic test_recenter(int span, bit span_both);
-    logic [31:0] st;
-    int n;
+  // a bit passes a re-centring point when the swept code, with rd_dqs at 0, lies in its read eye
+  function automatic bit recenter_pass(int s, int c, int r, int l, int b, int code, tb_codes_t stored);
+    return model_pass(code, tb_trn_top.u_phy.rd_centre(s, c, r, l, b),
+                      tb_trn_top.u_phy.rd_width(s, c, r, l, b, int'(stored.rd_vref[l])));
+  endfunction
+
+  // longest run with both edges inside the sweep; a later run replaces it only when strictly longer
+  function automatic eye_t counted_eye(bit pass[$], int codes[$], int step);
+    eye_t e;
+    int first;
+    e.found = 0;
+    e.width = 0;
+    for (int i = 0; i < codes.size(); i++) begin
+      int j;
+      if (!pass[i] || (i > 0 && pass[i-1])) continue;
+      j = i;
+      while (j + 1 < codes.size() && pass[j+1]) j++;
+      if (i == 0 || j == codes.size() - 1) continue;
+      if (!e.found || codes[j] - codes[i] + step > e.width) begin
+        e.found = 1;
+        e.first = codes[i];
+        e.last = codes[j];
+        e.width = codes[j] - codes[i] + step;
+      end
+    end
+    if (e.found) e.centre = (e.first + e.last) >> 1;
+    return e;
+  endfunction
+
+  // Re-centring of one rank on both channels. The read position of each lane comes from a sweep around the
+  // tracked codes, swept again to the end of the range when a bit passes at a cut end, and becomes a read offset.
+  task automatic ref_recenter(int s, int r, tb_codes_t stored[NUM_CH], tb_codes_t seen[NUM_CH], output int position[NUM_CH][LANES],
+                              output bit moved[NUM_CH][LANES], output logic [LANES*NUM_CH-1:0] eye_lanes);
+    tb_sweep_t sw;
+    int step;
+    int lo;
+    int hi;
+    int codes[$];
+    bit cut_lo;
+    bit cut_hi;
+    sw = cfg.sweep[STEP_RDEYE];
+    step = (sw.code_step == 0) ? 1 : int'(sw.code_step);
+    lo = 255;
+    hi = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (int'(seen[c].rd_dqs[l]) < lo) lo = int'(seen[c].rd_dqs[l]);
+        for (int b = 0; b < LANE_BITS; b++)
+          if (int'(seen[c].rd_dqs[l]) + int'(stored[c].rd_dq[l][b]) > hi) hi = int'(seen[c].rd_dqs[l]) + int'(stored[c].rd_dq[l][b]);
+      end
+    end
+    lo = (lo - int'(cfg.recenter_span) < 0) ? 0 : lo - int'(cfg.recenter_span);
+    hi = (hi + int'(cfg.recenter_span) > 255) ? 255 : hi + int'(cfg.recenter_span);
+    for (int code = lo; code <= hi; code += step) codes.push_back(code);
+    cut_lo = 0;
+    cut_hi = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int b = 0; b < LANE_BITS; b++) begin
+          if (codes[0] > 0 && recenter_pass(s, c, r, l, b, codes[0], stored[c])) cut_lo = 1;
+          if (codes[$] < 255 && recenter_pass(s, c, r, l, b, codes[$], stored[c])) cut_hi = 1;
+        end
+      end
+    end
+    if (cut_lo || cut_hi) begin
+      if (cut_lo) lo = 0;
+      if (cut_hi) hi = 255;
+      codes.delete();
+      for (int code = lo; code <= hi; code += step) codes.push_back(code);
+    end
+    $display("re-centring rank %0d: sweep %0d to %0d%s", r, lo, hi, (cut_lo || cut_hi) ? ", swept again" : "");
+    eye_lanes = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int l = 0; l < LANES; l++) begin
+        moved[c][l] = 0;
+        position[c][l] = 1 << 30;
+        for (int b = 0; b < LANE_BITS; b++) begin
+          bit pass[$];
+          eye_t e;
+          foreach (codes[i]) pass.push_back(recenter_pass(s, c, r, l, b, codes[i], stored[c]));
+          e = counted_eye(pass, codes, step);
+          if (!e.found || e.width < int'(sw.min_width)) begin
+            eye_lanes[2*c+l] = 1;
+            continue;
+          end
+          moved[c][l] = 1;
+          if (e.centre - int'(stored[c].rd_dq[l][b]) < position[c][l]) position[c][l] = e.centre - int'(stored[c].rd_dq[l][b]);
+        end
+      end
+    end
+  endtask
+
+  // re-centring pass: the trained codes stay, the read DQS code moves by its offset
+  task automatic test_recenter(int span);
+    logic [LANES*NUM_CH-1:0] eye_lanes;
+    logic [NUM_ERR-1:0] errs;
     cfg.recenter_span = 8'(span);
     mission_start(2'b11);
     tb_trn_top.u_mc.traffic_on = 0;
@@ -1345,39 +1480,62 @@
     cfg.sweep[STEP_RDEYE].vref_en = 0;
     cfg.trk_deadline = 20000;
     program_cfg(cfg);
+    cycles(200);
     snapshot(0);
     irq_clear();
-    command(CMD_RECENTER);
-    cycles(100);
-    wait_idle(ST_TRK_BUSY, 200000, "re-centring", 64);
-    for (int c = 0; c < NUM_CH; c++) begin
+    errs = '0;
+    begin
+      tb_codes_t stored[NUM_CH];
+      tb_codes_t seen[NUM_CH][NUM_RANKS];
+      int position[NUM_RANKS][NUM_CH][LANES];
+      bit moved[NUM_RANKS][NUM_CH][LANES];
+      for (int c = 0; c < NUM_CH; c++) for (int r = 0; r < NUM_RANKS; r++) seen[c][r] = port_codes(c, r);
       for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_codes_t got;
-        expect_t e;
-        sweep_t saved;
-        int lo;
-        int hi;
-        saved = cfg.sweep[STEP_RDEYE];
-        lo = 255;
-        hi = 0;
-        for (int cc = 0; cc < NUM_CH; cc++) begin
-          if (!span_both && cc != c) continue;
+        tb_codes_t rank_seen[NUM_CH];
+        logic [LANES*NUM_CH-1:0] lanes;
+        for (int c = 0; c < NUM_CH; c++) begin
+          stored[c] = prior[c][r];
+          rank_seen[c] = seen[c][r];
+        end
+        ref_recenter(0, r, stored, rank_seen, position[r], moved[r], lanes);
+        if (lanes != '0) errs[ERR_EYE] = 1;
+      end
+      command(CMD_RECENTER);
+      cycles(100);
+      wait_idle(ST_TRK_BUSY, 200000, "re-centring", 64);
+      ref_e_known = 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          tb_codes_t got;
+          tb_codes_t now_seen;
+          read_rank(0, c, r, got);
+          now_seen = port_codes(c, r);
+          checks++;
+          if (got !== prior[c][r]) begin
+            fail($sformatf("re-centring changed the stored codes of ch%0d rank %0d", c, r));
+            show_codes("seen", got);
+            show_codes("before", prior[c][r]);
+          end
           for (int l = 0; l < LANES; l++) begin
-            if (prior[cc][r].rd_dqs[l] < lo) lo = prior[cc][r].rd_dqs[l];
-            for (int b = 0; b < LANE_BITS; b++)
-              if (int'(prior[cc][r].rd_dqs[l]) + int'(prior[cc][r].rd_dq[l][b]) > hi)
-                hi = int'(prior[cc][r].rd_dqs[l]) + int'(prior[cc][r].rd_dq[l][b]);
+            int want;
+            want = moved[r][c][l] ? sat_code(int'(prior[c][r].rd_dqs[l])
+                                             + ((position[r][c][l] - int'(prior[c][r].rd_dqs[l]) > 255) ? 255
+                                                : (position[r][c][l] - int'(prior[c][r].rd_dqs[l]) < -256) ? -256
+                                                : position[r][c][l] - int'(prior[c][r].rd_dqs[l])))
+                                  : int'(seen[c][r].rd_dqs[l]);
+            if (int'(now_seen.rd_dqs[l]) != want)
+              fail($sformatf("re-centring: ch%0d rank %0d lane %0d read DQS code %0d, expected %0d (trained %0d)", c, r,
+                             l, now_seen.rd_dqs[l], want, prior[c][r].rd_dqs[l]));
+            if (now_seen.rd_dq[l] !== seen[c][r].rd_dq[l] || now_seen.wr_dq[l] !== seen[c][r].wr_dq[l]
+                || now_seen.gate[l] !== seen[c][r].gate[l])
+              fail($sformatf("re-centring: ch%0d rank %0d lane %0d moved a code other than the read DQS code", c, r, l));
           end
         end
-        cfg.sweep[STEP_RDEYE].code_start = 8'(lo - int'(cfg.recenter_span) < 0 ? 0 : lo - int'(cfg.recenter_span));
-        cfg.sweep[STEP_RDEYE].code_end = 8'(hi + int'(cfg.recenter_span) > 255 ? 255 : hi + int'(cfg.recenter_span));
-        e = ref_start(0, c, r, S_RDEYE, prior[c][r]);
-        cfg.sweep[STEP_RDEYE] = saved;
-        read_rank(0, c, r, got);
-        check_rank("re-centring", 0, c, r, S_RDEYE, got, e);
       end
     end
-    expect_errors('0, "re-centring");
+    expect_errors(errs, "re-centring");
+    tb_trn_top.u_mc.traffic_on = 1;
+    traffic_for(3000);
   endtask
 
   // backpressure and random delays on every handshake, with switches, rounds and traffic
@@ -1402,7 +1560,6 @@
     switch_to(1);
     train_and_check(1, 6'h3e);
     switch_to(0);
-    set_k(0);
     cfg.osc_en = 1;
     cfg.sp[0].osc_interval = 6;
     cfg.sp[1].osc_interval = 3;
@@ -1424,7 +1581,7 @@
   // a tracking window cut by its deadline writes no result
   task automatic test_err_trk_deadline();
     int first;
-    rank_codes_t held[NUM_CH][NUM_RANKS];
+    tb_codes_t held[NUM_CH][NUM_RANKS];
     logic [31:0] st;
     mission_start(2'b11);
     tb_trn_top.u_mc.traffic_on = 0;
@@ -1486,12 +1643,12 @@
 
   task automatic test_apb_regs();
     reg_row_t rows[$];
-    trn_cfg_t r;
+    tb_cfg_t r;
     logic [31:0] v;
     logic [2:0][31:0] sw;
-    logic [4:0][31:0] spw;
-    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h02c, 12'h058, 12'h070, 12'h090, 12'h10c, 12'h14c, 12'h150, 12'h214,
-                                          12'h21c, 12'h260, 12'hffc};
+    logic [SP_WORDS-1:0][31:0] spw;
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h02c, 12'h058, 12'h070, 12'h090, 12'h10c, 12'h14c, 12'h150, 12'h21c,
+                                          12'h23c, 12'h25c, 12'h260, 12'hffc};
     logic [APB_ADDR_W-1:0] read_only[$] = '{R_STATUS, R_EYE_WIDTH, R_EYE_VREF, R_ID, R_OSC_COUNT, 12'h06c};
     r = reset_cfg();
     tb_trn_top.trn_rst_n = 0;
@@ -1506,7 +1663,7 @@
     rows.push_back('{R_TRK_CTRL, 32'h0000_2000, 32'h0000_ff3f});
     rows.push_back('{R_TRN_DEADLINE, 32'h0100_0000, 32'hffff_ffff});
     rows.push_back('{R_TRK_DEADLINE, 32'h0040_1000, 32'h00ff_ffff});
-    rows.push_back('{R_OSC_LIMIT, 32'h0020_0001, 32'h0fff_0fff});
+    rows.push_back('{R_OSC_LIMIT, 32'h0014_0001, 32'h0fff_0fff});
     rows.push_back('{R_VOTE, 32'h0400_1010, 32'hffff_ffff});
     rows.push_back('{R_MR_A, 32'h5a55_5500, 32'hffff_ffff});
     rows.push_back('{R_MR_B, 32'h0015_2a3c, 32'h003f_3fff});
@@ -1526,7 +1683,8 @@
     end
     for (int p = 0; p < NUM_SP; p++) begin
       spw = sp_words(r.sp[p]);
-      for (int w = 0; w < 5; w++) rows.push_back('{R_SP + 12'(32 * p + 4 * w), spw[w], (w == 4) ? 32'h0001_ffff : '1});
+      for (int w = 0; w < SP_WORDS; w++)
+        rows.push_back('{R_SP + 12'(32 * p + 4 * w), spw[w], (w == 4) ? 32'h0001_ffff : (w == 5) ? 32'h00ff_ffff : '1});
     end
 
     // reset values, then all ones and all zeros through every writable field
@@ -1604,7 +1762,6 @@
     tb_trn_top.u_mc.traffic_on = 1;
     for (int s = NUM_SP - 1; s >= 0; s--) begin
       if (s != NUM_SP - 1) switch_to(s);
-      set_k(s);
       first = tb_trn_top.u_mc.window_lens.size();
       for (int i = 0; i < 3; i++) begin
         cycles($urandom_range(300, 1500));
@@ -1657,10 +1814,18 @@
       "round_budgets": test_round_budgets();
       "read_windows": test_read_windows(0.8, 60);
       "vref": test_vref();
-      "recenter": test_recenter(24, 1);
-      "recenter_span8": test_recenter(8, 1);
+      "recenter": test_recenter(24);
+      "recenter_span8": test_recenter(8);
       "err_trk_deadline": test_err_trk_deadline();
       "random_delays": test_random_delays();
+      "idle_dqs2dq": test_idle_dqs2dq();
+      "idle_dqsck": test_idle_dqsck();
+      "write_gap": test_write_gap();
+      "sr_step": test_sr_step();
+      "reset_reads": test_reset_reads();
+      "reset_sr": test_reset_sr();
+      "clamp": test_clamp();
+      "track_accuracy": test_track_accuracy();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask

@@ -8,6 +8,91 @@
     $display("channel model seed %0d", model_seed);
   endtask
 
+  // drift state of the unit as the testbench follows it, with a flag where the testbench knows it exactly
+  int ref_d[NUM_CH][NUM_RANKS][LANES];
+  bit ref_d_measured[NUM_CH][NUM_RANKS][LANES];
+  bit ref_d_known[NUM_CH][NUM_RANKS][LANES];
+  int ref_cand[NUM_CH][NUM_RANKS][LANES];
+  bit ref_cand_held[NUM_CH][NUM_RANKS][LANES];
+  int ref_wo[NUM_CH][NUM_RANKS][LANES];
+  bit ref_wo_known[NUM_CH][NUM_RANKS][LANES];
+  int ref_erd[NUM_CH][NUM_RANKS][LANES];
+  int ref_egate[NUM_CH][NUM_RANKS][LANES];
+  bit ref_e_known = 1;
+
+  function automatic void drift_cleared();
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          ref_d[c][r][l] = 0;
+          ref_d_measured[c][r][l] = 0;
+          ref_d_known[c][r][l] = 1;
+          ref_cand_held[c][r][l] = 0;
+          ref_wo[c][r][l] = 0;
+          ref_wo_known[c][r][l] = 1;
+          ref_erd[c][r][l] = 0;
+          ref_egate[c][r][l] = 0;
+        end
+      end
+    end
+    ref_e_known = 1;
+  endfunction
+
+  // rounds that the testbench does not follow one by one
+  function automatic void drift_unknown();
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          ref_d_known[c][r][l] = 0;
+          ref_wo_known[c][r][l] = 0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int code_scale(int s);
+    return int'(cfg.sp[s].code_scale);
+  endfunction
+
+  // write offset of set point s from the present drift state and the stored d0
+  function automatic int write_offset_of(int s, int c, int r, int l, int d0);
+    if (!ref_d_measured[c][r][l] || d0 == 0) return 0;
+    return offset_of(code_scale(s), ref_d[c][r][l], d0);
+  endfunction
+
+  // codes at the phy ports of a rank of the active set point s, from its stored codes and the offsets;
+  // a field whose offset the testbench does not know is taken from what is seen
+  function automatic tb_codes_t tracked_view(int s, int c, int r, tb_codes_t stored, tb_codes_t seen);
+    tb_codes_t want;
+    want = port_view(stored);
+    for (int l = 0; l < LANES; l++) begin
+      if (ref_wo_known[c][r][l]) begin
+        for (int b = 0; b < LANE_BITS; b++)
+          want.wr_dq[l][b] = CODE_W'(sat_code(int'(stored.wr_dq[l][b]) + ref_wo[c][r][l]));
+      end else begin
+        want.wr_dq[l] = seen.wr_dq[l];
+      end
+      if (ref_e_known) begin
+        want.rd_dqs[l] = CODE_W'(sat_code(int'(stored.rd_dqs[l])
+                                          + offset_of(code_scale(s), ref_erd[c][r][l], int'($signed(stored.e0_rd[l])))));
+        want.gate[l] = CODE_W'(sat_code(int'(stored.gate[l])
+                                        + offset_of(code_scale(s), ref_egate[c][r][l], int'($signed(stored.e0_gate[l])))));
+      end else begin
+        want.rd_dqs[l] = seen.rd_dqs[l];
+        want.gate[l] = seen.gate[l];
+      end
+    end
+    return want;
+  endfunction
+
+  // a load computes every offset of the new set point again, with no threshold
+  function automatic void loaded(int s, int c, int r, tb_codes_t stored);
+    for (int l = 0; l < LANES; l++) begin
+      ref_wo_known[c][r][l] = ref_d_known[c][r][l];
+      ref_wo[c][r][l] = write_offset_of(s, c, r, l, int'(stored.d0[l]));
+    end
+  endfunction
+
   function automatic int model_errors();
     return int'(tb_trn_top.model_violations);
   endfunction
@@ -17,7 +102,7 @@
     return width > 0.0 && real'(code) >= centre - width / 2.0 && real'(code) < centre + width / 2.0;
   endfunction
 
-  function automatic eye_t ref_eye(real centre, real width, sweep_t s);
+  function automatic eye_t ref_eye(real centre, real width, tb_sweep_t s);
     int codes[$];
     bit pass[$];
     sweep_codes(s, codes);
@@ -25,13 +110,13 @@
     return eye_ref(pass, codes, (s.code_step == 0) ? 1 : int'(s.code_step));
   endfunction
 
-  function automatic bit eye_ok(eye_t e, sweep_t s);
+  function automatic bit eye_ok(eye_t e, tb_sweep_t s);
     return e.found && e.width >= int'(s.min_width);
   endfunction
 
   // expected results of one step, kept beside the codes they came from
   typedef struct {
-    rank_codes_t codes;
+    tb_codes_t codes;
     real         truth_rd[LANES][LANE_BITS];
     real         truth_wr[LANES][LANE_BITS];
     real         truth_wl[LANES];
@@ -40,6 +125,10 @@
     real         truth_cs;
     int          width[LANES];
     int          vref[LANES];
+    bit          d0_free[LANES];
+    bit          e0_rd_free[LANES];
+    bit          e0_gate_free[LANES];
+    bit          lane_has_write[LANES];
     bit          lane_err[LANES];
     bit          edge_err[LANES];
     bit          wl_err[LANES];
@@ -49,8 +138,8 @@
   } expect_t;
 
   // read eye of one rank: vref group per lane
-  function automatic void ref_rdeye(int s, int c, int r, rank_codes_t prev, ref expect_t e);
-    sweep_t sw;
+  function automatic void ref_rdeye(int s, int c, int r, tb_codes_t prev, ref expect_t e);
+    tb_sweep_t sw;
     int vrefs[$];
     int best_v;
     int best_w;
@@ -98,6 +187,8 @@
       end
       if (any) begin
         e.codes.rd_dqs[l] = CODE_W'(min_centre);
+        e.codes.e0_rd[l] = 16'(ref_erd[c][r][l]);
+        e.e0_rd_free[l] = !ref_e_known;
         for (int b = 0; b < LANE_BITS; b++) begin
           if (!e.rd_err[l][b]) e.codes.rd_dq[l][b] = CODE_W'(eyes[b].centre - min_centre);
         end
@@ -106,14 +197,14 @@
   endfunction
 
   // the fifo read-back of a bit passes only inside its read eye
-  function automatic bit read_ok(int s, int c, int r, int l, int b, rank_codes_t codes);
+  function automatic bit read_ok(int s, int c, int r, int l, int b, tb_codes_t codes);
     return model_pass(int'(codes.rd_dqs[l]) + int'(codes.rd_dq[l][b]), tb_trn_top.u_phy.rd_centre(s, c, r, l, b),
                       tb_trn_top.u_phy.rd_width(s, c, r, l, b, int'(codes.rd_vref[l])));
   endfunction
 
   // write eye of one rank: vref group per channel, both lanes
-  function automatic void ref_wreye(int s, int c, int r, rank_codes_t prev, ref expect_t e);
-    sweep_t sw;
+  function automatic void ref_wreye(int s, int c, int r, tb_codes_t prev, ref expect_t e);
+    tb_sweep_t sw;
     int vrefs[$];
     int best_v;
     int best_w;
@@ -152,16 +243,20 @@
         else e.codes.wr_dq[l][b] = CODE_W'(eb.centre);
       end
 
-      // a trained write of a lane's wr_dq starts its oscillator sum again
+      // a write-eye result of a lane takes the present D as its reference
       for (int b = 0; b < LANE_BITS; b++) begin
-        if (!e.wr_err[l][b]) e.codes.osc_applied[l] = '0;
+        if (!e.wr_err[l][b]) begin
+          e.codes.d0[l] = ref_d_measured[c][r][l] ? 16'(ref_d[c][r][l]) : '0;
+          e.lane_has_write[l] = 1;
+          e.d0_free[l] = !ref_d_known[c][r][l];
+        end
       end
     end
   endfunction
 
   // command bus: ca with a vref sweep, then cs at the chosen vref
-  function automatic void ref_cbt(int s, int c, int r, rank_codes_t prev, ref expect_t e);
-    sweep_t sw;
+  function automatic void ref_cbt(int s, int c, int r, tb_codes_t prev, ref expect_t e);
+    tb_sweep_t sw;
     int vrefs[$];
     int best_v;
     int best_w;
@@ -193,7 +288,7 @@
 
   // write leveling and gate: edge mode per lane
   function automatic void ref_edge(step_e step, int s, int c, int r, ref expect_t e);
-    sweep_t sw;
+    tb_sweep_t sw;
     int codes[$];
     bit level[$];
     sw = cfg.sweep[step];
@@ -216,12 +311,14 @@
         e.codes.wr_dqs[l] = CODE_W'(edge_code);
       end else begin
         e.codes.gate[l] = CODE_W'(edge_code);
+        e.codes.e0_gate[l] = 16'(ref_egate[c][r][l]);
+        e.e0_gate_free[l] = !ref_e_known;
       end
     end
   endfunction
 
   // expected codes of a rank after a start, from its codes before it
-  function automatic expect_t ref_start(int s, int c, int r, logic [NUM_STEPS-1:0] steps, rank_codes_t prev);
+  function automatic expect_t ref_start(int s, int c, int r, logic [NUM_STEPS-1:0] steps, tb_codes_t prev);
     expect_t e;
     e.codes = prev;
     e.truth_ca = 0.0;
@@ -233,6 +330,10 @@
       e.gate_err[l] = 0;
       e.width[l] = 0;
       e.vref[l] = 0;
+      e.d0_free[l] = 0;
+      e.e0_rd_free[l] = 0;
+      e.e0_gate_free[l] = 0;
+      e.lane_has_write[l] = 0;
       e.truth_wl[l] = 0.0;
       e.truth_gate[l] = 0.0;
       for (int b = 0; b < LANE_BITS; b++) begin
@@ -247,12 +348,6 @@
     if (steps[STEP_GATE]) ref_edge(STEP_GATE, s, c, r, e);
     if (steps[STEP_RDEYE]) ref_rdeye(s, c, r, e.codes, e);
     if (steps[STEP_WREYE]) ref_wreye(s, c, r, e.codes, e);
-    if (steps[STEP_BASE]) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (tb_trn_top.u_phy.u_phy.osc_fault[c][r][cfg.byte_mode ? l : 0] == trn_phy_pkg::OSC_NORMAL)
-          e.codes.osc_applied[l] = '0;
-      end
-    end
     return e;
   endfunction
 
@@ -271,8 +366,8 @@
 
   // trained codes against the reference and against the truth's accuracy rule
   function automatic void check_rank(string what, int s, int c, int r, logic [NUM_STEPS-1:0] steps,
-                                     rank_codes_t got, expect_t e);
-    rank_codes_t want;
+                                     tb_codes_t got, expect_t e);
+    tb_codes_t want;
     string where;
     where = $sformatf("%s sp%0d ch%0d rank %0d", what, s, c, r);
     want = e.codes;
@@ -317,15 +412,11 @@
         fail($sformatf("%s: cs code %0d, eye centre %0.1f", where, got.cs, e.truth_cs));
     end
 
-    // oscillator base counts, then every other field against the reference
-    if (steps[STEP_BASE]) begin
-      for (int l = 0; l < LANES; l++) begin
-        if (!count_ok(c, r, l, s, int'(got.base[l])))
-          fail($sformatf("%s: base count of lane %0d is %0d, the device counts %0d", where, l, got.base[l],
-                         tb_trn_top.u_phy.expected_count(c, r, cfg.byte_mode ? l : 0,
-                                                         real'(cfg.sp[s].osc_run) * real'(fly_tb_pkg::PERIOD_PS[s]) / 1000.0)));
-        want.base[l] = got.base[l];
-      end
+    // references the testbench cannot know, then every field against the reference
+    for (int l = 0; l < LANES; l++) begin
+      if (e.d0_free[l]) want.d0[l] = got.d0[l];
+      if (e.e0_rd_free[l]) want.e0_rd[l] = got.e0_rd[l];
+      if (e.e0_gate_free[l]) want.e0_gate[l] = got.e0_gate[l];
     end
     if (got !== want) begin
       fail($sformatf("%s: codes differ from the reference eye finder", where));
