@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: eqcheck.sh NETLIST STAGES FILE_LIST FOLDER
+# usage: [TOP=fly_trn_top] eqcheck.sh NETLIST STAGES FILE_LIST FOLDER
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -7,6 +7,7 @@ netlist=$1
 stages=$2
 files=$3
 out=$4
+top=${TOP:-fly_top}
 
 for tool in gatesyn eqcheck; do
   command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
@@ -24,7 +25,7 @@ cp -r "$stages" "$out/net/stages"
 
 cd "$root"
 eval "libs=($LIBS)"
-if ! gatesyn ref --top fly_top -D FLY_MACROS "${libs[@]}" -o "$out/net/ref.v" \
+if ! gatesyn ref --top "$top" -D FLY_MACROS "${libs[@]}" -o "$out/net/ref.v" \
     --findings "$out/findings.txt" -f "$files" > "$out/ref.log" 2>&1; then
   tail -n 20 "$out/ref.log"
   exit 1
@@ -37,8 +38,8 @@ cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['net/ref.v', 'net/ref.v.boxes']
   - ['net/netlist.v', 'net/ref.v.boxes']
-verilog_design1_top: 'fly_top'
-verilog_design2_top: 'fly_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
 golden_x: dont_care

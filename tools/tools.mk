@@ -21,7 +21,10 @@ SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth/stag
 TRN_SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_128x64.lib
 TRN_SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth_trn/stages --reports $(BUILD)/synth_trn
 
-# layout at reduced sizes, equivalence of the synthesized netlist, gate-level tests
-PNR_CMD ?= BUILD="$(BUILD)" SYNTH="gatesyn $(SYNTH_FLAGS) $(SYNTH_LIBS)" LIBS="$(SYNTH_LIBS)" bash tools/pnr.sh
-EQCHECK_CMD ?= LIBS="$(SYNTH_LIBS)" bash tools/eqcheck.sh $(BUILD)/synth/fly_top.v $(BUILD)/synth/stages $(RTL_F) $(BUILD)/eqcheck
-GLS_CMD ?= BUILD="$(BUILD)" bash tools/gls.sh
+# layout of the controller at reduced sizes or of the training unit whole, equivalence of the
+# synthesized netlist, gate-level tests
+PNR_LIBS = $(if $(filter fly_trn_top,$(TOP)),$(TRN_SYNTH_LIBS),$(SYNTH_LIBS))
+PNR_CMD ?= BUILD="$(BUILD)" TOP="$(TOP)" SOURCE="$(SOURCE)" SYNTH="gatesyn $(SYNTH_FLAGS) $(PNR_LIBS)" \
+  LIBS="$(PNR_LIBS)" bash tools/pnr.sh
+EQUIV_CMD ?= LIBS="$(SYNTH_LIBS)" bash tools/eqcheck.sh $(BUILD)/synth/fly_top.v $(BUILD)/synth/stages $(RTL_F) $(BUILD)/eqcheck
+GLS_CMD ?= BUILD="$(BUILD)" TOP="$(TOP)" SOURCE="$(SOURCE)" bash tools/gls.sh
