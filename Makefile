@@ -19,8 +19,10 @@ ci: tools lint elab
 ci-sim:
 	$(MAKE) test mutants formal
 
+# each check reads the netlist of the one before, so they run one after another
 ci-netlist:
-	$(MAKE) synth eqcheck
+	$(MAKE) synth
+	$(MAKE) equiv
 
 tools:
 	@for tool in verilator slang $(TOOLS_NEEDED); do \
@@ -60,13 +62,25 @@ synth-trn:
 	  -o $(BUILD)/synth_trn/fly_trn_top.v -f $(TRN_F) > $(BUILD)/synth_trn/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth_trn/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth_trn/synth.log
 
-.PHONY: pnr eqcheck gls
+# layout and gate-level top (fly_top or fly_trn_top), and the tree that gives its rtl and testbench
+TOP ?= fly_top
+SOURCE ?= $(CURDIR)
+
+.PHONY: pnr equiv gls
+
+# named on one command line, each check waits for the netlist of the step before it
+ifneq ($(filter synth,$(MAKECMDGOALS)),)
+equiv: synth
+endif
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+gls: pnr
+endif
 
 pnr:
 	$(PNR_CMD)
 
-eqcheck:
-	$(EQCHECK_CMD)
+equiv:
+	$(EQUIV_CMD)
 
 gls:
 	$(GLS_CMD)

@@ -49,11 +49,12 @@ def drc_count(text):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: report.py FLOW_FOLDER")
+    if len(sys.argv) not in (2, 3):
+        fail("usage: report.py FLOW_FOLDER [DESIGN]")
     flow = Path(sys.argv[1])
-    reports = flow / "reports/asap7/fly_top/base"
-    logs = flow / "logs/asap7/fly_top/base"
+    design = sys.argv[2] if len(sys.argv) == 3 else "fly_top"
+    reports = flow / "reports/asap7" / design / "base"
+    logs = flow / "logs/asap7" / design / "base"
 
     corners = corner_figures(read(reports / "6_corners.rpt"))
     drc = drc_count(read(reports / "5_route_drc.rpt"))

@@ -3,14 +3,20 @@ set -eu
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$1
+top=${2:-fly_top}
+tree=$(cd "${3:-$root}" && pwd)
 rm -rf "$out"
 mkdir -p "$out/rtl"
 
 # the run reads a copy of the rtl, so that synthesis and the equivalence reference see the same text
-grep -v '^\s*$' "$root/rtl/fly_top.f" | while read -r file; do
-  cp "$root/$file" "$out/rtl/"
+[ -f "$tree/rtl/$top.f" ] || { echo "no file list $tree/rtl/$top.f" >&2; exit 1; }
+grep -v '^\s*$' "$tree/rtl/$top.f" | while read -r file; do
+  cp "$tree/$file" "$out/rtl/"
   echo "$out/rtl/$(basename "$file")"
-done > "$out/fly_top.f"
+done > "$out/$top.f"
+
+# the training unit is laid out as built
+[ "$top" = fly_top ] || exit 0
 
 # queue depths at a quarter, with every port, width, channel, rank and bank as built
 sizes="AR_DEPTH=8 AR_HP_RSV=2 AW_DEPTH=4 RDQ_DEPTH=8 RDQ_HP_RSV=2 WRQ_DEPTH=4 SLOTS=4 SLOTS_HP=2"
