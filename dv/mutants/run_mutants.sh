@@ -26,7 +26,8 @@ run_one_test() {
     flist=dv/tb/tb.f
     top=tb_top
   else
-    row=$(grep -h "^$test " "$root/dv/unit/list.txt" 2>/dev/null | head -n 1)
+    row=$(grep -h "^$test " "$root/dv/unit/list.txt" "$root/dv/trn_tb/list.txt" "$root/dv/sys_tb/list.txt" \
+      2>/dev/null | head -n 1)
     read -r name flist top seed args <<< "$row"
   fi
   [ -n "${name:-}" ] || { echo "NOTEST"; return; }
