@@ -126,8 +126,13 @@ Training unit
 -------------
 
 The plan of the training unit was reviewed in the same way, by working concrete cases through it. T1 to T5 are
-the faults that review showed, and the plan carries their fixes. T6 to T10 were found while the unit was built,
-and each changed the training unit interface specification.
+the faults that review showed, and the plan carries their fixes. U1 to U5 were found while the unit was built,
+and each changed the training unit interface specification. The first drift-tracking scheme (a code change
+k x (base - count) from a trained base count, and a limit that discarded any change beyond it) then failed in
+the system bench, because a set point that drifted while idle was never tracked again and the linear change
+fell short after a large drift. Tracking was redesigned to keep the drift in picoseconds and to derive every
+set point's offsets from it, and the redesign was reviewed in the same way. T6 to T10 are the faults of that
+review, and T4 is superseded by it.
 
 ===== ============================================================ ======== ============================================================ ========================================
 Case  Failing case                                                 Severity Fix                                                          Covered by
@@ -139,33 +144,55 @@ T1    Write leveling and the read gate took the centre of a        high     An e
 T2    A tracking round sent the oscillator MPC and MRRs to a rank  high     The tracker follows SRE and SRX. Starts and rounds leave     ``trn_sr_round``, ``trn_guard_refab``,
       in self-refresh and applied its garbage count, and a REFab            ranks in self-refresh out, and an SRX requests a round.      ``trn_guard_preab``, ``trn_guard_both``,
       or PREab just before the acknowledge put the unit's first             ``GUARD`` cycles follow the owner switch, and bad counts and ``trk_sr_round``, ``trk_sr_skip``,
-      command inside tRFCab or tRPab.                                       changes beyond the limit are discarded.                      ``trk_osc_count``, ``trk_osc_limit``
+      command inside tRFCab or tRPab.                                       delays beyond the limit wait for a confirming round.         ``trk_osc_count``, ``trk_osc_limit``
 T3    The oscillator change moved write DQS with write DQ although high     The oscillator change moves the write DQ and DMI codes only. ``trn_osc_drift``,
       the oscillator measures only the DQS-to-DQ delay, and a gate          Read tracking has a data loop on read DQS and a gate loop    ``trn_osc_drift_byte``,
       stepped by DQ-against-strobe votes could not follow tDQSCK            fed by the PHY's early or late report of the first DQS edge. ``trn_dqsck_drift``, ``sys_drift``
       drift, which leaves those votes balanced.
-T4    One K per set point could not scale the change of dies with  medium   A base count and a K for each die and set point in the code  ``trn_two_dies``, ``trk_osc_two_dies``
-      different base counts, because the change per count goes              store. Software computes K from the base count.
-      with the inverse square of the base count, so dies of 300 ps
+T4    One K per set point could not scale the change of dies with  medium   Superseded by the redesign: each die's delay is measured in  ``trn_two_dies``, ``trk_osc_two_dies``
+      different base counts, because the change per count goes              picoseconds by a divider, and its reference d0 per set point
+      with the inverse square of the base count, so dies of 300 ps          replaces the base count and K.
       and 600 ps differed fourfold.
 T5    A reset of the unit alone returned every code of a live DRAM medium   The reset clears control state only, the code store keeps    ``trn_reset_traffic``,
       to its default while refresh and MR4 polls went on, and               its contents, and software fills the store with the default  ``sys_trn_reset``, ``trn_store_reset``
       retraining could not follow at full rate.                             codes after power-up.
-T6    Every oscillator round added the whole correction since      high     The store keeps the sum of the changes applied to each lane  ``trk_osc_steady``, ``trn_osc_drift``,
-      training again, so a drift that held still moved the write            (word 7). A round writes only its target less that sum, and  ``sys_drift``
-      codes further at each round.                                          training of the lane clears it.
-T7    A reset of the unit during the load of a frequency change    high     The store marks a load in progress in a flag that the reset  ``trn_reset_switch``
+U1    Every oscillator round added the whole correction since      high     The store kept the sum of the changes applied to each lane.  ``trk_osc_steady``, ``trn_osc_drift``,
+      training again, so a drift that held still moved the write            The redesign replaces it: each offset is computed from the   ``sys_drift``
+      codes further at each round.                                          delay and its reference, never added up.
+U2    A reset of the unit during the load of a frequency change    high     The store marks a load in progress in a flag that the reset  ``trn_reset_switch``
       left the active registers with a mix of two set points under          does not clear. The recovery loads the active set point
       the old set point's number, and the recovery did not know.            again when the flag is set and the controller is out of
                                                                             reset.
-T8    The CS sweep of command-bus training ran with the rank's     medium   During the CS sweep the CA code of the rank is held at the   the CBT of ``trn_train3_*``
+U3    The CS sweep of command-bus training ran with the rank's     medium   During the CS sweep the CA code of the rank is held at the   the CBT of ``trn_train3_*``
       active CA code instead of the centre just found, so CS was            centre that the CA sweep found on each channel, or at the
       trained against a CA timing that is not used, and for                 active code where it found no eye.
       another set point one that can lie outside its eye.
-T9    A reset of the unit inside an oscillator round left the      medium   The first round after a reset of the unit sends OSC_STOP to  ``sys_trn_reset``,
+U4    A reset of the unit inside an oscillator round left the      medium   The first round after a reset of the unit sends OSC_STOP to  ``sys_trn_reset``,
       DRAM's oscillator running, and the next round started it              its ranks before the start.                                  ``trn_osc_stop_first``
       again.
-T10   Holding the read sweep codes after a withdrawn acknowledge   medium   The sweep codes leave the code outputs with the bus at       ``trn_withdraw``
+U5    Holding the read sweep codes after a withdrawn acknowledge   medium   The sweep codes leave the code outputs with the bus at       ``trn_withdraw``
       until the unit's reads returned gave the controller's first           once. The unit's reads still in flight see their codes
       reads of the rank under training the sweep codes.                     change, and their results are dropped.
+T6    Write offsets landed under mission writes: the round         high     A write offset is applied to a channel only in a cycle with  ``trn_write_gap``, ``sys_wr_offset``,
+      releases the bus before its arithmetic, so a change computed          no write burst in flight, with a step window after           ``trk_wr_gap``, ``trk_wr_window``,
+      25 cycles later stepped the write DQ codes inside a BL16              ``GAP_TIMEOUT``, and pending offsets are dropped when a      ``trk_fc_busy``, and the channel model's
+      write burst, and a switch that started meanwhile could                frequency change starts. The tracked write codes also hold   ``wr_code_in_flight`` rule in every row
+      receive the old set point's change.                                   while a write burst is in flight.
+T7    The confirming limit left a step after self-refresh          high     A measurement beyond the limit is held as a candidate and    ``trn_sr_step``, ``trk_osc_confirm``,
+      uncorrected: with a 20 ps limit, a rank that left a long              requests a confirming round at once, which takes it when it  ``trk_osc_first``
+      self-refresh 30 ps away from its D ran mission writes about           lies within the limit of the candidate.
+      8 codes off until the next periodic round.
+T8    Read beats were routed by counts: at set point 2 the unit's  high     An in-order owner queue per channel, pushed at every         ``trn_reset_reads``, ``trn_mux_unit_reset``,
+      stale beats after its reset reached the controller's count,           ``rddata_en`` cycle and reset by the controller's reset      ``trn_mux_mc_reset``, proof
+      while the controller's own beats later found a zero count             alone.                                                       ``trn_mux_own``
+      and were dropped.
+T9    A reset of the unit lost each rank's self-refresh state:     high     The rank power state is reset by the controller's reset and  ``trn_reset_sr``, ``trk_rank_reset``
+      reset to awake, the next round sent MPCs to a rank in                 follows the commands while the unit is in reset.
+      self-refresh, and reset to asleep, an awake rank was never
+      tracked again. An SRE or SRX during the reset was missed.
+T10   Drift bookkeeping lost what a clamp cut off: one bit whose   high     Tracking never rewrites a trained code. Every output is the  ``trn_clamp``, ``trn_store_clamp``,
+      code had clamped came back 4 codes off when the drift                 trained code plus its offset, clamped in a registered adder. ``trk_step_clamp``
+      returned, and a read code at its clamp kept adding steps to           A read step is not made while its code is clamped in that
+      the drift sum, which moved the other set points' codes by a           direction.
+      runaway amount at their next load.
 ===== ============================================================ ======== ============================================================ ========================================

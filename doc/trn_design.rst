@@ -26,14 +26,20 @@ Unit                              Instances Contents
                                             expected data, compare and accumulate stages, MRR capture
 ``fly_trn_eye``                   1         eye finder: one run tracker per bit (``fly_trn_eye_bit``),
                                             lane minimum, Vref choice, result writer (``fly_trn_eye_wr``)
-``fly_trn_store``                 1         code store: RAM sequencer, active registers, code and window
-                                            accesses, load, write-back, default fill, PHY drive codes
+``fly_trn_store``                 1         code store: RAM sequencer, active registers, offsets, tracked
+                                            codes, window accesses, load with its offsets, write-back of
+                                            dirty words, default fill, PHY drive codes; code writes,
+                                            references and steps in ``fly_trn_store_code``
+``fly_trn_offset``                2         offset arithmetic, scale times drift since the reference, in
+                                            the store (loads) and the tracker (rounds)
 ``fly_trn_ram``                   1         RAM wrapper: the 128 x 64 macro under ``FLY_MACROS``, a flop
                                             model otherwise
-``fly_trn_track``                 1         tracker: rank power state, round timer, oscillator pipeline
-                                            (``fly_trn_track_osc``), vote loops (``fly_trn_track_vote``)
+``fly_trn_track``                 1         tracker: rank power state, round timer, drift state, oscillator
+                                            arithmetic with the shared divider (``fly_trn_track_osc``,
+                                            ``fly_trn_div``), vote loops and gaps (``fly_trn_track_vote``)
 ``fly_trn_mux``                   1         mission mux: owner register, command, write-data and
-                                            read-enable merge, beat counters, read bursts in flight
+                                            read-enable merge, owner queue of the read beats, read and
+                                            write bursts in flight
 ``fly_trn_top``                   1         flat ports and wiring
 ================================= ========= ===========================================================
 
@@ -54,7 +60,7 @@ Sub-module                        Contents
 ``fly_trn_ctl_win``               PHY-update window: request, owner, guard, deadline, drain, release
 ``fly_trn_ctl_fc``                frequency-change agent and its recovery after a reset of the unit
 ``fly_trn_ctl_pll``               four-phase PLL handshake, shared by the agent and command-bus training
-``fly_trn_ctl_range``             re-centring range from the active read codes
+``fly_trn_ctl_range``             re-centring range from the tracked read codes
 ================================= ===========================================================================
 
 The units are joined by SystemVerilog interfaces with modports, and ``fly_trn_pkg`` holds the lane and code
@@ -86,16 +92,19 @@ Interface                  From, to                 Contents
                            eye finder, tracker      rank and mode register, idle
 ``fly_trn_eye_if``         sequencer, eye finder    step set-up, points, busy and done, chosen Vrefs, the single-code
                                                     result of each channel for the CS sweep
-``fly_trn_code_if`` x2     eye finder or tracker,   one code write, absolute or as a signed change, ready, and a clamp
-                           store                    report in the next cycle
+``fly_trn_code_if`` x2     eye finder or tracker,   one code write (a code, a reference, an offset or a read step),
+                           store                    ready, and a clamp report in the next cycle
 ``fly_trn_trial_if``       sequencer, store         swept code, field and rank, receive Vref under test, held CA code
-``fly_trn_codes_if``       store, sequencer,        active registers of both channels and ranks, the codes that drive
-                           tracker, top             the PHY, active set point
+``fly_trn_codes_if``       store, sequencer,        active registers (trained codes and references) of both channels
+                           tracker, top             and ranks, the offsets, the tracked codes, the codes that drive the
+                                                    PHY, active set point
+``fly_trn_drift_if``       tracker, store           the drift state (D, E\ :sub:`rd`, E\ :sub:`gate`) to the store, and
+                                                    each move of a read or gate offset back to the tracker
 ``fly_trn_ld_if``          sequencer, store         write-back or load of one set point, done, and the cut-off flag
-``fly_trn_trk_if``         tracker, sequencer       round and read-step requests, rank state, round and read-step
-                                                    handshakes, the end of a frequency change
-``fly_trn_mon_if``         mux, tracker             controller commands as they pass, read commands and read bursts
-                                                    in flight per channel, owner
+``fly_trn_trk_if``         tracker, sequencer       round and step-window requests, rank state, round and step-window
+                                                    handshakes, the end of a frequency change and its busy flag
+``fly_trn_mon_if``         mux, tracker             controller commands as they pass, read and write commands and
+                                                    bursts in flight per channel, owner
 ========================== ======================== ====================================================================
 
 Mission path and bus ownership
@@ -103,14 +112,19 @@ Mission path and bus ownership
 
 The mux selects the command group with the owner register, so the path from ``mc_*`` to ``phy_*`` is one 2:1
 multiplexer on commands and write data and one gate on ``mc_rddata_valid``. Write data and read enables are
-merged with an OR of the enables, and the unit's data takes its own enable cycles. The mux counts, per channel,
-the unit's outstanding read beats (one per unit ``rddata_en`` cycle) and the controller's. A returning beat
-goes to the unit while the unit's count is not zero, otherwise to the controller. Samples and
-``phy_rddata_dmi`` go only to the comparators. The mux also counts the beats of every read-type command on the
-PHY side, from either owner, so the tracker can tell when a read burst is in flight.
+merged with an OR of the enables, and the unit's data takes its own enable cycles. Each channel has an owner
+queue of 32 one-bit entries, a shift register whose head is bit 0. Every ``phy_rddata_en`` cycle pushes its
+owner and every returning beat pops the head, and the head decides whether ``mc_rddata_valid`` rises, so the
+queue adds no cycle. The queue and its counts are reset by ``mc_rst_n`` alone, because the unit's beats still
+return after a reset of the unit. Samples and ``phy_rddata_dmi`` go only to the comparators.
+
+For the tracker the mux decodes the read-type and write-type commands on the PHY side and counts the enable
+cycles that each still owes (two per command), apart for each owner, so that each side's reset cancels only its
+own. A read burst is in flight while enables are owed or the queue holds a beat, and a write burst while write
+enables are owed.
 
 The owner register moves to the unit when the sequencer asserts ``take`` and both sides are at rest (no beat
-outstanding, no write enable, no controller read enable), and back to the controller as soon as ``take`` is
+of either side in the queue, no write enable, no controller read enable), and back to the controller as soon as ``take`` is
 low. It resets to the controller.
 
 The window state machine in ``fly_trn_ctl_win`` raises ``mc_phyupd_req`` for a job only when no frequency
@@ -194,15 +208,19 @@ ranks that are flagged.
 Frequency change and PLL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The agent takes ``mc_init_start`` while ``mc_init_complete`` is high, writes the active registers back to the
-old set point, moves the PLL, loads the target and raises ``mc_init_complete``. A request that falls in any of
+The agent takes ``mc_init_start`` while ``mc_init_complete`` is high, writes the dirty words of the active
+registers back to the old set point, moves the PLL, loads the target with its offsets and raises
+``mc_init_complete``. Its busy flag goes to the tracker, which holds its drift state and drops its pending items
+for as long as it is high. A request that falls in any of
 these sub-steps lets the sub-step finish, then moves the PLL back if it moved and reloads the old set point if
 the target was loaded. The end of a change that was not withdrawn is told to the tracker and the job picker,
 which request a round or a re-centring pass as configured.
 
-After a reset of the unit the agent waits for ``pll_ack`` low. It reloads the active set point when the store's
-cut-off flag shows a load interrupted by the reset and the controller is out of reset. It then takes a request
-that is still up as a new one, write-back included, or raises ``mc_init_complete`` with no PLL request.
+After a reset of the unit the agent waits for ``pll_ack`` low. It takes a request that is still up as a new one,
+write-back included. Otherwise it reloads the active set point when the store's cut-off flag shows a load
+interrupted by the reset and the controller is out of reset, and raises ``mc_init_complete`` with no PLL
+request. A new change needs no reload first, because the store writes nothing back while the flag is set and
+the change's load replaces every word, which keeps a change cut by a reset within the unit's 128 cycles.
 
 The PLL block takes one request at a time, the command-bus training move ahead of the agent's, and never raises
 ``pll_req`` while ``pll_ack`` is high. It starts in a settle state after reset, which waits for ``pll_ack`` low.
@@ -257,47 +275,79 @@ Code store and RAM wrapper
 
 The RAM holds one 64-bit word per set point, channel, rank and word index, with the word map of the interface
 specification. The active registers hold the eight words of both channels and ranks of the active set point as
-``rank_codes_t`` records. The RAM words of the active set point are stale until the next write-back.
+``rank_codes_t`` records, trained codes and references. The RAM words of the active set point are stale until
+the next write-back.
 
 One access is taken per cycle, in this order: load or write-back, default fill, a code write of the eye finder,
-a code write of the tracker, a window access. A code write to the active set point changes the active
-registers in the cycle it is taken. A write to another set point (CBT of another set point) is a
-read-modify-write of its RAM word. A change is added with saturation to every code it names, the nine codes of a
-lane for rd_dq and wr_dq, and a clamp is reported in the next cycle. An oscillator change also adds to the
-lane's applied sum, and an absolute write of a lane's base or wr_dq clears it. A write-back copies the 32 active
-words to the RAM in 32 cycles, and a load copies them back in 33. The fill writes 96 RAM words and the active
-registers and makes set point 0 active.
+a code write of the tracker, a window access. ``fly_trn_store_code`` decodes the code write that is taken: its
+word and byte mask, the reference that it captures (d0 from D on a write-eye result, e0_rd from E\ :sub:`rd` on
+a read DQS result, e0_gate from E\ :sub:`gate` on a gate result, or the measured delay of the BASE step), the
+offset that it sets or clears, and for a read step whether the code is clamped in the step's direction. A write
+to the active set point changes the active registers and the offsets in the cycle it is taken. A write to
+another set point (CBT of another set point) is a read-modify-write of its RAM word. The clamp report of a
+write offset and a refused step, and the move of an applied step or re-centring result, are registered and
+appear in the next cycle.
 
-The active registers, ``active_sp`` and the cut-off flag are data state and have no reset. The flag is set when
-a load starts and cleared when a load ends or by the fill, so a load cut by a reset of the unit can be seen and
-repeated.
+The offsets (write, read and gate of each channel, rank and lane) sit beside the active registers. The tracked
+codes are a register loaded every cycle with the trained codes plus their offsets, clamped to 0 to 255, computed
+from the next values of both, so a code or offset that the store takes is seen at the outputs in the next
+cycle, as a code was before offsets existed. The codes that drive the PHY are the tracked codes with the trial
+code of the sweep in place of one field of the rank under training, the receive Vref under test and the held CA
+code.
 
-The codes that drive the PHY are the active registers with the trial code of the sweep in place of one field
-of the rank under training, the receive Vref under test and the held CA code, all combinational from registers.
+A load copies the 32 words of the target in 33 cycles and then sends the 24 offsets (eight dies, each with its
+write, read and gate offset) through the offset pipeline, one a cycle, and writes each as it comes out, 28
+cycles in all. ``active_sp`` takes the target after the last word, and the cut-off flag falls only after the
+last offset, so a reset during the offsets reloads. A write-back copies only the dirty words, one per cycle,
+lowest first, and ends at once when none is dirty. A word becomes dirty when a code, reference or window write
+changes it and clean when it is written back or a load or fill replaces it. The dirty bits reset to all ones,
+so the first write-back after a reset of the unit writes every word, and nothing is written back while the
+cut-off flag shows a load that a reset interrupted, because the active registers then mix two set points. The
+fill writes 96 RAM words and the active registers, clears the offsets and makes set point 0 active.
+
+The active registers, the offsets, the tracked codes, ``active_sp`` and the cut-off flag are data state and have
+no reset. The flag is set when a load starts and cleared when a load ends or by the fill, so a load cut by a
+reset of the unit can be seen and repeated.
 
 The RAM wrapper ``fly_trn_ram`` has one port, read data one cycle after the read and no reset of its contents.
 
 Tracker
 -------
 
-The tracker follows each rank's self-refresh state from the SRE and SRX commands of the controller, and an SRX
-requests a round when oscillator tracking is on. The round timer counts cycles of the active set point and
-restarts with a round, a frequency change and the controller's reset, and stays at zero while ``OSC_EN`` is
-clear. Requests that arrive while a round is pending or running are merged into it.
+The tracker follows each rank's self-refresh state from the SRE and SRX commands of the controller. The state is
+reset by ``mc_rst_n`` alone and keeps following the commands while the unit is in reset, and an SRX requests a
+round when oscillator tracking is on. The round timer counts cycles of the active set point and restarts with a
+round, a frequency change and the controller's reset, and stays at zero while ``OSC_EN`` is clear. Requests that
+arrive while a round is pending or running are merged into it.
+
+The drift state is kept here: D, its measured flag and the candidate of each die in ``fly_trn_track_osc``, and
+the drift sums E\ :sub:`rd` and E\ :sub:`gate` of each channel, rank and lane in ``fly_trn_track``. D, the flag
+and the sums have no reset and are cleared by the fill. The candidate is control state.
 
 The oscillator pipeline collects MR18 and MR19 of each rank during the round. After the round has released the
-bus, it passes the eight dies (two channels, two ranks, two lanes) through the stages of `Pipelines`_, one per
-cycle, and writes each change that passes the threshold and the limit as a signed change of the lane's wr_dq
-codes. A BASE round writes the counts as base counts instead. A die whose k is zero is skipped. The pipeline
-stalls while the store does not take its write.
+bus it takes the dies (two channels, two ranks, two lanes) one after another: a bad-count test, the divider
+``fly_trn_div`` (a restoring divider, one quotient bit a cycle, 17 cycles a die), the distances of M to D and to
+the candidate in a stage of their own, and the decision of the limit rule. When D changes outside the BASE step,
+D and the die's d0 go through ``fly_trn_offset`` with ``CODE_SCALE`` of the active set point, and the result is
+compared with the write offset in use. One that differs by the threshold or more becomes the die's pending write
+offset, and one within it drops a pending one, which is older. A BASE round writes M as d0 instead. A confirming
+round is requested when a round that made a candidate ends. The whole pipeline holds while a frequency change
+runs, and a result that meets a frequency change, a fill or the controller's reset on its way is dropped.
 
 The vote loops keep a signed saturating counter and a pending step for each channel, rank, lane and loop (read
-DQS and gate), 16 in all. A crossing of the threshold makes a step pending, and one in the other direction
-cancels it. The lowest pending step whose channel has no read burst in flight is offered to the store, behind
-the oscillator writes. A step pending for ``GAP_TIMEOUT`` cycles raises a read-step request, and the read-step
-window applies every step pending at its start. Votes are counted only while the controller owns the bus. The
-counters and pending steps are cleared by the controller's reset, by turning their loop off and by a change of
-the active set point, because a step of the old set point would land on the new set point's codes.
+DQS and gate), 16 in all, and beside them the pending write offset of each of the eight dies. A crossing of the
+threshold makes a step pending, and one in the other direction cancels it. The items are offered to the store
+round robin: a read step only while no read burst is in flight on its channel, a write offset or a BASE
+reference only while no write burst is. An item pending for ``GAP_TIMEOUT`` cycles raises the step-window
+request, and the step window applies every item pending at its start. Votes are counted only while the
+controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
+loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
+old set point's codes.
+
+Every move that the store reports (an applied step or a re-centring result) is multiplied by ``CODE_PS`` of the
+active set point in a stage of its own and added to its loop's sum, saturated to the signed 16-bit range. The
+sums keep running through a reset of the unit, because a move that the store reports then has already changed
+its offset.
 
 Registers
 ---------
@@ -313,7 +363,8 @@ Reset
 -----
 
 ``trn_rst_n`` resets the control state of every unit and the registers. The store's RAM, active registers,
-``active_sp`` and cut-off flag keep their values, and so does the data of the expectation FIFO and of the
+offsets, ``active_sp`` and cut-off flag keep their values, as do the tracker's drift state, the mux's owner queue
+and the rank power state, which ``mc_rst_n`` resets, and so does the data of the expectation FIFO and of the
 pipelines, whose valid bits are reset. A reset of the unit alone therefore leaves the PHY's codes and the
 controller's traffic untouched. The owner register resets to the controller, and the mission path is
 combinational, so the controller's groups pass through from the first cycle of the reset. Because the store's
@@ -335,11 +386,17 @@ eye finder a               width, centre and pass of each bit at the end of a co
 eye finder b               narrowest width of each lane, a tree of pairs
 eye finder c               Vref choice per group, results of the winning Vref kept
 eye finder d               load of the writer's slots, then one code write per cycle
-tracker 1                  difference of base and count, bad-count flag
-tracker 2                  16 x 16 multiply by k, the fraction bits dropped
-tracker 3                  change = target less the applied sum
-tracker 4                  limit and threshold, value of the write
-tracker output             code write to the store, held while the store stalls
+tracker divider            M = ``OSC_PS`` x 8 / count, one quotient bit a cycle, one die at a time
+tracker compare            distances of M to D and to the candidate
+tracker decide             limit rule, new D, candidate
+offset 1                   drift since the reference (store and tracker alike)
+offset 2                   partial products of the scale and the low and high halves of the drift
+offset 3                   sum of the partial products
+offset 4                   round half up, saturate to the offset range
+tracker threshold          new write offset against the one in use, pending item
+drift sum 1                move times ``CODE_PS`` of the active set point
+drift sum 2                saturating add to the loop's sum
+store tracked codes        trained code plus offset, clamped, from the registered codes and offsets
 store read                 RAM read of the word of a code write to another set point
 store merge                merge of the changed bytes and RAM write
 re-centring range 1        rd_dqs + rd_dq of every bit of the rank, maximum per lane
@@ -347,8 +404,8 @@ re-centring range 2        maximum and minimum over both channels and lanes
 re-centring range 3        widen by ``RECENTER_SPAN`` and clamp to the code range
 ========================== ====================================================================================
 
-The multiply and the width compares have stages of their own because a 16 x 16 multiply alone takes most of
-the cycle at the slow corner. The runner waits four cycles after selecting the rank before it reads the
+The multiplies and the width compares have stages of their own because a 16 x 16 multiply alone takes most of
+the cycle at the slow corner, and the offset's 16 x 17 multiply is split over two. The runner waits four cycles after selecting the rank before it reads the
 re-centring range.
 
 Budgets
@@ -382,8 +439,17 @@ training accuracy          with a code step of one, every eye      every trained
 
 The mission path holds no register, so its budget is met by construction and the tests confirm it. The round
 releases the bus once the MR19 data of the last rank is in, and the arithmetic runs after the release, so the 64
-cycles have to cover only the commands, gaps and read latency of the round. In a frequency change the write-back and the load
-take 32 and 33 cycles of the store, and the rest of the unit's own cycles are handshake states.
+cycles have to cover only the commands, gaps and read latency of the round. The release takes seven cycles
+after the last MR19 data, one register stage each in the oscillator round, the runner, the job picker, the window
+and the owner, and the margin left at set point 0 is 15 cycles.
+
+A die's write codes take a round's new offset only after the window is released and the divider has reached
+that die, up to about 300 cycles after OSC_STOP, and until then they carry the previous offset, which under
+steady drift can differ by two codes from the offset for the new count. A testbench therefore compares codes
+with a count only once the round's ROUND event has been raised and the offsets have been applied, and a
+shorter or longer round only moves the rounds in time against a check made at a fixed time. In a frequency change the write-back takes at most 33
+cycles of the store (none when no word is dirty), the load 33 and its offsets 28, and the rest of the unit's own
+cycles are handshake states.
 
 Timing
 ------
