@@ -283,11 +283,13 @@ Test                                         Content
 ``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
                                              boundary with no error
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
-``trn_osc_rounds``                           oscillator arithmetic, limit, bad counts and clamping, one round at
-                                             a time
+``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
+                                             limit confirmed by the next round, bad counts and clamping, one
+                                             round at a time
 ``trn_osc_drift``, ``trn_osc_drift_byte``    write tracking under drift of tDQS2DQ alone, with traffic, x16 and
                                              byte mode
-``trn_two_dies``                             two dies of different base delays drifting together
+``trn_two_dies``                             two dies of different delays drifting together, each tracked in its
+                                             own codes
 ``trn_round_budgets``                        oscillator rounds at every set point, both channels and ranks,
                                              against the ownership budget
 ``trn_osc_stop_first``                       the oscillator stop of the first round after a reset of the unit,
@@ -296,7 +298,8 @@ Test                                         Content
 ``trn_read_windows``                         read tracking under long read bursts, so that steps wait for a gap
                                              and read-step windows are needed
 ``trn_recenter``, ``trn_recenter_span8``     a re-centring pass after a small move of the read eyes, with a wide
-                                             span and with a span of 8 (a known issue)
+                                             span and with a span of 8, narrower than half the eye, whose cut
+                                             runs are swept again
 ``trn_guard_*``                              a PHY-update script that pays a REFab, a PREab or both just before
                                              its acknowledge, with the device model checking the unit's first
                                              command
@@ -313,6 +316,25 @@ Test                                         Content
 ``trn_mc_reset``                             a reset of the controller in a window and under traffic
 ``trn_random_delays``                        backpressure and random delays on every handshake, with switches,
                                              rounds and traffic
+``trn_idle_dqs2dq``                          every pair of set points: tDQS2DQ drifts by 100 ps, up on one die and
+                                             down on the other, while the returning set point is idle, and its
+                                             writes and reads are checked from the first access after the switch
+``trn_idle_dqsck``                           every pair of set points: tDQSCK drifts with the read centres and
+                                             the gate while the returning set point is idle, then its read DQS
+                                             and gate codes and its first reads are checked
+``trn_write_gap``                            back-to-back writes resumed at the release of a round whose offset
+                                             passes the threshold, and a switch requested while an offset is
+                                             pending, with the model's write-code rule on (T6)
+``trn_sr_step``                              a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
+                                             with the codes after the confirming round and writes throughout (T7)
+``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
+                                             controller reads issued as soon as the window ends (T8)
+``trn_reset_sr``                             a reset of the unit while one rank is in self-refresh, and SRE and
+                                             SRX issued while the unit is held in reset, followed by rounds (T9)
+``trn_clamp``                                a write code driven past 255 and back, and votes held at a clamped
+                                             read code followed by a switch (T10)
+``trn_track_accuracy``                       the distance of the write codes after rounds and of the tracked codes
+                                             after switches from the model's centres, printed for the README
 ``sys_bringup``                              power-up, set point 0 trained in every step, traffic from all three
                                              ports
 ``sys_train3``                               three set points trained, their Vrefs placed in the switch scripts,
@@ -324,7 +346,13 @@ Test                                         Content
 ``sys_mc_reset``                             a reset of the controller alone while the unit tracks, then
                                              initialization again and traffic
 ``sys_random``                               random drift, traffic and switch times over three trained set
-                                             points
+                                             points, seeds 1 to 3 with one rank of x16 dies, 4 and 7 with two
+                                             ranks of x16 dies, 5 with one rank and 6 and 8 with two ranks of
+                                             byte-mode dies
+``sys_train3`` seeds 2 to 4                  the three set points trained with two ranks, byte mode, and both
+``sys_wr_offset``                            writes streaming from all ports while rounds change the write offsets
+                                             by one to four codes, some followed at once by a switch, with the
+                                             data read back through the controller (T6)
 ============================================ ===================================================================
 
 The unit testbench rows are these:
@@ -343,12 +371,20 @@ Rows                                         Content
                                              random steps, each against a reference function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
-                                             and resets
-``trn_mux_random``                           the mux with random traffic on both sides, windows and withdrawals
-                                             against a reference owner
-``trk_osc_*``                                oscillator arithmetic, bad counts, limit, threshold, k of zero, x16
-                                             and byte mode, two dies, base rounds, clamping, aborts and steady
-                                             drift
+                                             resets, offsets and clamps, references, read steps and moves, loads
+                                             with their offsets, dirty write-back, and the hold of the tracked
+                                             codes under bursts
+``trn_mux_*``                                the mux with random traffic on both sides, windows and withdrawals
+                                             against a reference owner, and resets of the unit and of the
+                                             controller with beats in flight
+``trk_osc_*``, ``trk_div``                   the divider against a reference, measured delays, bad counts, the
+                                             limit with candidates, confirmation and the first measurement,
+                                             threshold, untracked dies, x16 and byte mode, two dies, base rounds,
+                                             clamping, aborts and steady drift
+``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, and pending work
+                                             dropped and the drift state held during a frequency change
+``trk_step_clamp``, ``trk_moves``,           refused steps at a clamp, drift sums from the store's moves, and the
+``trk_rank_reset``                           rank state through a reset of the unit
 ``trk_sr_*``, ``trk_sp_change``              rank state and requests after an exit, and a change of set point
                                              under pending steps
 ``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, cut and
@@ -364,9 +400,30 @@ Rows                                         Content
 Cover points
 ~~~~~~~~~~~~
 
-The training unit's benches have no cover points yet, and ``make coverage`` does not yet run them. The proofs'
-reach tasks (see the Formal proofs document) and the cover property of ``fly_trn_track_sva`` show that the
-proved cases are reached.
+The training unit's cover points are sampled by the covergroups of ``dv/trn_tb/trn_tb_cover.sv``, which is
+placed in ``tb_trn_top`` and sees only the unit's ports and the register values that the testbench writes. It
+takes the running step and rank from the ``STATUS`` reads of the tests, the errors and events from the
+``IRQ_STATUS`` reads, the frequency-change phase from ``mc_init_start``, ``mc_init_complete`` and the PLL
+handshake, and the oscillator counts from the first beat of the unit's MRRs of MR18 and MR19. A read-loop
+step is a move of one code of ``phy_rd_dqs_code`` or ``phy_gate_code`` outside every window and frequency
+change. The limit rule of the specification is applied to each finished round, so a candidate is seen as
+confirmed by the next round or filtered by it.
+
+* each training step at each set point, with one and two ranks, and with x16 and byte-mode dies
+* edge and eye sweeps with and without ``VREF_EN``
+* every error and event of ``IRQ_STATUS``
+* every row of the tables of resets and withdrawals of the specification
+* a switch between every pair of set points followed by an oscillator round or a re-centring pass, and each of
+  the two after a switch
+* read-loop steps up and down in the data loop and in the gate loop
+* a write code clamped at the output and a read step dropped at a clamped code
+* an ``OSC_LIMIT`` candidate confirmed by the next round, and one filtered by it
+
+With ``+COVER_TRACE`` the monitor prints its event counts at the end of a test in the simulator of ``make
+test``, which counts no bins. ``make coverage`` does not measure these items yet, nor the lines and branches of
+the training unit: the unit's top-level testbench does not build under Verilator, whose inlining of the test
+program's tasks runs out of memory, and the build of the system testbench alone takes longer than the whole
+coverage run.
 
 Budgets
 ~~~~~~~
@@ -397,8 +454,16 @@ training accuracy           with a code step of one, every eye code    every tra
 window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err_deadline`` and
                             the acknowledge                            ``trn_err_trk_deadline`` (``window of``
                                                                        lines)
-read-tracking step          applied within ``GAP_TIMEOUT`` or a        ``trk_step_gap``, ``trk_step_window``
-                            read-step window requested                 and ``trn_read_windows``
+read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
+                            window requested                           ``trk_wr_gap``, ``trk_wr_window`` and
+                                                                       ``trn_read_windows``
+write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``
+                            write-eye centre once a round's offsets    (exact against the reference), ``sys_*``
+                            are applied                                (``write_accuracy_*``, ``tracking_rounds``)
+tracking accuracy after a   write codes as above plus the drift since  ``trn_idle_dqs2dq``, ``trn_idle_dqsck``,
+switch                      the last round, read DQS and gate codes    ``trn_track_accuracy`` (``accuracy:`` line),
+                            one code plus one loop step of the set     ``sys_random`` and ``sys_wr_offset``
+                            point where they last stepped              (``switch_write_*``, ``switch_accuracy_*``)
 withdrawal                  owner back by the second cycle after the   not measured by a test yet
                             acknowledge falls
 code window access          ``WIN_BUSY`` low within 256 cycles         not measured yet. The benches wait up to

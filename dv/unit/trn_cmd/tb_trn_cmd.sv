@@ -305,6 +305,8 @@ module tb_trn_cmd;
 
   // phy model: each read enable cycle returns one beat, in order
   always @(posedge clk) begin
+    // an enable can come with its command at a latency of 0, so the monitor takes the command of this edge first
+    #0;
     if (!rst_n) begin
       rd_half = 0;
     end else if (u_bus.rddata_en) begin
@@ -356,6 +358,7 @@ module tb_trn_cmd;
 
   // dram model: write fifo, checked against the reference words
   always @(posedge clk) begin
+    #0;
     if (rst_n && u_bus.wrdata_en) begin
       logic [AXI_DATA_W-1:0] data;
       logic [31:0] dmi_word;
