@@ -10,21 +10,27 @@ mkdir -p "$out"
 rows="$out/rows.txt"
 : > "$rows"
 
+# unit, training-unit and system rows: name filelist top seed [plusargs]
+list_rows() {
+  if [ ! -f "$1" ]; then
+    echo "missing test list $1"
+    exit 1
+  fi
+  grep -v '^\s*#' "$1" | grep -v '^\s*$' | while read -r name flist top seed args; do
+    echo "$name $seed $flist $top ${args:-}" >> "$rows"
+  done
+}
+
+# the system rows are the longest, so they start first
+list_rows dv/sys_tb/list.txt || exit 1
 # top-level rows: name seed [plusargs]
 if [ -f dv/tests/list.txt ]; then
   grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
     echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
   done
 fi
-# unit, training-unit and system rows: name filelist top seed [plusargs]
-for list in dv/unit/list.txt dv/trn_tb/list.txt dv/sys_tb/list.txt; do
-  if [ ! -f "$list" ]; then
-    echo "missing test list $list"
-    exit 1
-  fi
-  grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name flist top seed args; do
-    echo "$name $seed $flist $top ${args:-}" >> "$rows"
-  done
+for list in dv/unit/list.txt dv/trn_tb/list.txt; do
+  list_rows "$list" || exit 1
 done
 # xargs joins a line that ends in a blank to the next one
 sed -i 's/[[:space:]]*$//' "$rows"
