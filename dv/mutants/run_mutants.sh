@@ -51,8 +51,8 @@ run_row() {
   local dir="$out/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
-  # the testbench file lists also read the concurrent forms of the proofs
-  cp -r "$root/rtl" "$root/dv" "$root/formal" "$dir/"
+  # the testbench file lists also read the concurrent forms of the proofs, and the register bench the header
+  cp -r "$root/rtl" "$root/dv" "$root/formal" "$root/sw" "$dir/"
   python3 "$root/dv/mutants/apply_mutant.py" "$table" "$id" "$dir" || { echo "NOAPPLY $id"; return; }
   local verdict=SURVIVED test result
   for test in ${tests//,/ }; do
@@ -75,7 +75,7 @@ waived=$(grep -c . dv/mutants/waived.txt 2>/dev/null || echo 0)
 killed=$(grep -c '^KILLED' "$out/results.txt")
 bad=$(grep -vc '^KILLED' "$out/results.txt")
 echo "mutants: $killed killed, $bad not killed, $waived waived"
-# rows are drawn 30 at a time (m01 to m30, m31 to m60), and each draw may waive at most two
+# rows are drawn 30 at a time (m01 to m30, m31 to m60, m61 to m90), and each draw may waive at most two
 over=$(awk '{ n = substr($1, 2) + 0; draw[int((n - 1) / 30)]++ } END { for (d in draw) if (draw[d] > 2) print d + 1 }' dv/mutants/waived.txt)
 [ -z "$over" ] || { echo "more than two waivers in draw $over"; exit 1; }
 unwaived=$(grep -v '^KILLED' "$out/results.txt" | awk '{ print $2 }' | grep -vxF -f <(awk '{ print $1 }' dv/mutants/waived.txt 2>/dev/null))

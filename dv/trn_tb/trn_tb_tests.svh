@@ -233,6 +233,34 @@
     end
   endtask
 
+  // BASE in the window of the steps before it, on one die of two ranks and two channels
+  task automatic test_base_ranks();
+    logic [31:0] first[NUM_CH][NUM_RANKS];
+    logic [31:0] count;
+    cfg.ranks = 2'b11;
+    mission_cfg();
+    bring_up();
+    cfg.win_per_step = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        reg_read(R_OSC_COUNT + 12'(8 * c + 4 * r), first[c][r]);
+      end
+    end
+    train_and_check(0, 6'h3f, 2'b01, 2'b01);
+
+    // the round of BASE reads no count of a die outside the start
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (c == 0 && r == 0) continue;
+        reg_read(R_OSC_COUNT + 12'(8 * c + 4 * r), count);
+        checks++;
+        if (count !== first[c][r])
+          fail($sformatf("BASE of ch0 rank 0: OSC_COUNT of ch%0d rank %0d is %h, was %h", c, r, count,
+                         first[c][r]));
+      end
+    end
+  endtask
+
   task automatic program_tracking();
     reg_write(R_TRK_CTRL, {16'd0, cfg.recenter_span, 2'd0, cfg.recenter_after_switch, cfg.trk_after_switch,
                            cfg.gate_en, cfg.rd_en, cfg.osc_timer, cfg.osc_en});
@@ -1786,6 +1814,7 @@
       "train3_r2_x16": test_train3(2'b11, 0);
       "train3_r1_byte": test_train3(2'b01, 1);
       "train3_r2_byte": test_train3(2'b11, 1);
+      "base_ranks": test_base_ranks();
       "osc_drift": test_osc_drift(2'b11, 0, 1.5, 60, 0);
       "osc_drift_byte": test_osc_drift(2'b11, 1, -1.5, 60, 0);
       "two_dies": test_osc_drift(2'b01, 1, 1.0, 60, 1);

@@ -27,7 +27,7 @@ prove_row() {
   local id=$1
   local work="$out/$id"
   local top="" sizes="" extra=""
-  reset=rst_n timeout=600 env=""
+  reset=rst_n timeout=600 env="" files=rtl/fly_top.f
   # shellcheck source=/dev/null
   source "$here/$id.cfg"
   local start=$SECONDS
@@ -49,8 +49,8 @@ prove_row() {
   done
 
   local gold_files gate_files
-  gold_files=$(sed "s#^#$work/gold/#" "$root/rtl/fly_top.f" | tr '\n' ' ')
-  gate_files=$(sed "s#^#$work/gate/#" "$root/rtl/fly_top.f" | tr '\n' ' ')
+  gold_files=$(sed "s#^#$work/gold/#" "$root/$files" | tr '\n' ' ')
+  gate_files=$(sed "s#^#$work/gate/#" "$root/$files" | tr '\n' ' ')
   # a top of the row's own that joins units around the mutated one
   local file
   for file in $extra; do
