@@ -335,6 +335,8 @@ Test                                         Content
                                              read code followed by a switch (T10)
 ``trn_track_accuracy``                       the distance of the write codes after rounds and of the tracked codes
                                              after switches from the model's centres, printed for the README
+``trn_base_ranks``                           a BASE step in a window held from earlier steps measures only the
+                                             dies under training and leaves the other dies' counts
 ``sys_bringup``                              power-up, set point 0 trained in every step, traffic from all three
                                              ports
 ``sys_train3``                               three set points trained, their Vrefs placed in the switch scripts,
