@@ -455,31 +455,31 @@ Timing
 ------
 
 The unit is synthesized on its own, with the controller's clock of 1875 ps, the same port budgets and the same
-150 ps reserve for placement and routing on top of the clock's own uncertainty. ``make synth-trn`` gives 60,858
-cells, 10,246 of them registers, and 8,350 um2 with the code-store macro, and meets the clock with 42 ps beyond
+150 ps reserve for placement and routing on top of the clock's own uncertainty. ``make synth-trn`` gives 74,382
+cells, 13,667 of them registers, and 10,474 um2 with the code-store macro, and meets the clock with 19 ps beyond
 the reserve.
 
 The table lists the ten latest paths of that estimate, with their slack beyond the reserve, as the synthesis run
 of ``make synth-trn`` writes them to ``paths.txt``. The estimate lists at most four paths of each kind, and four
-register-to-register and four port-to-register paths are among the ten, so a later path of either kind could be
+register-to-register and four port-to-port paths are among the ten, so a later path of either kind could be
 missing.
 
 === ================================================ ============================================ ==========
 No. From                                             To                                           Slack (ps)
 === ================================================ ============================================ ==========
-1   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    42.5
-2   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    47.0
-3   ``trn_rst_n``                                    ``pready``                                   50.0
-4   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    50.8
-5   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    52.9
-6   ``mc_op[6]``                                     code store, active registers                 53.8
-7   ``mc_op[6]``                                     code store, active registers                 54.0
-8   ``mc_op[6]``                                     code store, active registers                 54.3
-9   ``trn_rst_n``                                    ``prdata[24]``                               56.2
-10  ``mc_op[6]``                                     code store, active registers                 61.1
+1   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    19.3
+2   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    19.5
+3   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    19.5
+4   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    19.6
+5   ``trn_rst_n``                                    ``irq``                                      32.0
+6   ``trn_rst_n``                                    ``prdata[2]``                                56.2
+7   ``trn_rst_n``                                    ``prdata[1]``                                56.3
+8   ``trn_rst_n``                                    ``prdata[9]``                                56.5
+9   ``phy_vote_rank[0]``                             tracker, pending-item age                    69.1
+10  ``phy_vote_rank[0]``                             tracker, pending-item age                    79.0
 === ================================================ ============================================ ==========
 
-The paths into the lane maximum select the rank's codes and add rd_dqs to each rd_dq before the maximum tree of a
-lane. The paths from ``mc_op`` pass the mux's test for a read-type MPC, the tracker's gap test of a read step and
-the store's write of that step into the active registers, all in one cycle. The paths from ``trn_rst_n`` are the
-reset gating of the APB outputs that the specification requires in every cycle of the reset.
+The paths into the lane maximum select the rank's tracked codes and add rd_dqs to each rd_dq before the
+maximum tree of a lane. The paths from ``trn_rst_n`` are the reset gating of the APB outputs and the
+interrupt that the specification requires in every cycle of the reset, and those from ``phy_vote_rank`` pass
+the vote counters' threshold test into the age of a pending step.

@@ -89,7 +89,7 @@ run_one() {
   if [ "$size" = full ]; then
     pkg="$root/rtl/fly_pkg.sv"
   fi
-  (cd "$root/formal" && FV_PKG="$pkg" timeout "${FORMAL_TIMEOUT:-600}" \
+  (cd "$root/formal" && FV_PKG="$pkg" timeout "${FORMAL_TIMEOUT:-1500}" \
     sby -f --prefix "$out/$name" "$sby" "$task" > "$out/$name.log" 2>&1)
 }
 

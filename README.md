@@ -6,8 +6,9 @@ microcoded sequencer that runs initialization, mode-register and frequency-chang
 533 MHz clock at a 1:4 PHY ratio and is written for ASAP7. The controller (`fly_top`) is release 1.0.
 
 The repository also holds a second top level, the PHY's training and drift-tracking unit (`fly_trn_top`,
-see [Training unit](#training-unit)). Its RTL, benches and proofs are in place and run in CI. Its closure
-(coverage, mutants, layout and equivalence) has not been run yet.
+see [Training unit](#training-unit)). Its RTL, benches, proofs and mutants run in CI, and its layout, routed
+netlist equivalence and gate-level run pass. It is not released yet, because its line, branch and cover-point
+coverage is not measured (see [Known issues](#known-issues)).
 
 ```
             +--------------+   chunks    +-----------+    +--------------+    +---------+
@@ -71,8 +72,14 @@ Features:
   per step.
 - A code store of three set points with the active set point in registers, write-back and load inside the
   frequency-change handshake, a default fill, and APB access through a code window.
-- Write tracking by oscillator rounds with a K per die, read tracking by data and gate vote loops applied only
-  between read bursts, read re-centring passes, and rank power state followed from the passing commands.
+- Drift tracking kept in picoseconds: the DRAM's DQS-to-DQ delay of every die from oscillator rounds (a
+  shared sequential divider), and drift sums of the read data and gate vote loops. Tracking never rewrites a
+  trained code: every tracked code is the trained code plus an offset, and the offsets of a set point are
+  computed from the drift state at its load, so a set point that was idle while the delays drifted returns
+  tracked. A measured delay beyond the limit is confirmed by a second round at once.
+- Write offsets and read steps applied only between bursts, with the tracked codes held under every burst,
+  read re-centring passes that sweep again when a run is cut at an end, read beats routed to their owner by
+  an in-order queue, and rank power state followed from the passing commands through a reset of the unit.
 - Window deadlines, data timeouts and acknowledge withdrawal, each with a stated outcome, and a unit reset that
   keeps the codes.
 - APB4 registers and a C header (`sw/fly_trn_regs.h`).
@@ -91,7 +98,7 @@ make ci
 ```
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
-checks (`make synth eqcheck`) and `make coverage` side by side; the last run of `.ci/run` from a clean clone
+checks (`make synth`, then `make equiv`) and `make coverage` side by side; the last run of `.ci/run` from a clean clone
 took 26 minutes on an eight-core machine.
 
 | Target | What it runs |
@@ -104,10 +111,10 @@ took 26 minutes on an eight-core machine.
 | `make coverage` | line and branch coverage of the controller's RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
 | `make synth` | synthesis of the full controller at the slow corner |
 | `make synth-trn` | synthesis of the training unit at the slow corner, with the controller's clock and budgets (outside CI) |
-| `make eqcheck` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
+| `make equiv` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
 | `make regress` | 200 seeds of the random regression over every mode combination (outside CI) |
-| `make pnr` | synthesis, placement and routing at reduced sizes, with the routed netlist proved equal to its RTL (outside CI) |
-| `make gls` | the `smoke` and `write_readback` tests on the routed or synthesized netlist from unknown state (outside CI) |
+| `make pnr` | synthesis, placement and routing of the controller at reduced sizes, with the routed netlist proved equal to its RTL; `TOP=fly_trn_top` lays out the training unit whole (outside CI) |
+| `make gls` | the `smoke` and `write_readback` tests on the controller's routed or synthesized netlist from unknown state, or `trn_powerup` on the training unit's with `TOP=fly_trn_top` (outside CI) |
 | `make model` | the Murphi models of the queue ordering rules (outside CI) |
 
 The tools, their versions and the step each runs are listed in `tools/README.rst`.
@@ -136,7 +143,7 @@ place of tRFCpb and is met.
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
 | Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 11 ps to spare beyond the 150 ps | met | `make synth` |
 | Size |  | 435,915 cells, 84,198 registers, 61,349 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 59 ps (TNS 0), hold worst slack 0.2 ps, 221,303 cells, 28,951 um2, 61.2 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 75.7 ps (TNS 0), hold worst slack 7.2 ps, 224,126 cells, 29,186 um2, 61.6 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
@@ -150,8 +157,8 @@ AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4, SLOTS 4 and SLOTS_HP 2. Ever
 and bank, and the four 256 x 32 microcode RAM macros, stay as built. The copy is synthesized, placed and
 routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), which takes its clock
 and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, timed at the slow
-and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were last
-run before the refresh hold window was added and the other queue's row hits were taken out of the scheduler.
+and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were run on the final
+RTL of the controller.
 
 ### Training unit
 
@@ -160,16 +167,19 @@ Measured on the same timing profile, with the channel model's eyes and drift (`d
 | Target | Limit | Measured | Result | Make target (test) |
 | --- | --- | --- | --- | --- |
 | Added cycles on the mission path, every group | 0 | 0 | met | `make test` (every `trn_*` and `sys_*` row) |
-| Bus ownership of a tracking round, both channels and ranks, set points 0, 1, 2 | guard + run time + tOSCO + 64 = 766, 415, 241 | 754, 392, 215 | met | `make test` (`trn_round_budgets`) |
-| The unit's own cycles in a frequency change | 128 | 75 | met | `make test` (`trn_round_budgets`, `sys_train3`) |
+| Bus ownership of a tracking round, both channels and ranks, set points 0, 1, 2 | guard + run time + tOSCO + 64 = 766, 415, 241 | 751, 389, 212 | met | `make test` (`trn_round_budgets`) |
+| The unit's own cycles in a frequency change, with a full write-back and the offsets of the load | 128 | 103 | met | `make test` (`trn_round_budgets`, `sys_*`) |
+| Write codes after a round's offsets are applied, from the model's write-eye centre | `OSC_THRESHOLD` + 1 codes | within 1 code (threshold 2), exact against the reference arithmetic | met | `make test` (`trn_track_accuracy`, `trn_osc_drift*`, `sys_*` `write_accuracy_*`) |
+| Tracked codes at the first access after a switch, however far the idle set point drifted (100 ps of tDQS2DQ, tDQSCK drift with the read eyes), from the model's centres | write: `OSC_THRESHOLD` + 1 codes plus the drift since the last round; read DQS and gate: one code plus one loop step of the set point where they last stepped | write 1 code, read 4, gate 5 (`trn_track_accuracy`); write 1.5, read 6, gate 6 codes, each within its row's limit (`sys_random`, `sys_wr_offset`) | met | `make test` (`trn_track_accuracy`, `trn_idle_*`, `sys_random`, `sys_wr_offset`) |
 | Eye-mode codes against the model's eye centre, step of one code, eyes of 8 codes or more | one code | within one code | met | `make test` (`trn_train3_*`, `trn_vref`, `sys_train3`) |
 | Edge-mode codes against the model's edge plus the offset | one code | within one code | met | `make test` (`trn_edges`, `trn_train3_*`) |
 | Training time, set point 0, every step, one rank of x16 dies |  | 142,422 cycles (267 us) |  | `make test` (`sys_train3`) |
 | Training time, CBT of set points 1 and 2 from set point 0 |  | 197 us, 216 us |  | `make test` (`sys_train3`) |
 | Training time, the other steps at set points 1 and 2 |  | 108 us, 166 us |  | `make test` (`sys_train3`) |
-| Switch blackout with the unit as the PHY's agent, under traffic | script + 64 = 350, 312, 409, 312, 342, 412 | 289, 215, 314, 215, 245, 317 | met | `make test` (`sys_train3`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 42 ps to spare beyond the 150 ps | met | `make synth-trn` |
-| Size |  | 60,858 cells, 10,246 registers, 8,350 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
+| Switch blackout with the unit as the PHY's agent, under traffic | script + 64 = 346, 308, 405, 308, 338, 408 | 286, 211, 310, 211, 241, 313 | met | `make test` (`sys_train3`) |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 19 ps to spare beyond the 150 ps | met | `make synth-trn` |
+| Size |  | 74,382 cells, 13,667 registers, 10,474 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
+| Clock after routing, the whole unit | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 64.8 ps (TNS 0), hold worst slack 8.4 ps, 109,058 cells, 13,430 um2, 64.2 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr TOP=fly_trn_top` |
 
 The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 
@@ -179,14 +189,14 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
-| Unit and top-level tests | 341 of the 346 listed rows pass. The controller's 212 rows pass except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode). The training unit's 126 bench, unit and model rows pass except `trn_recenter_span8`, and the system bench's 8 rows pass except `sys_random` seeds 1 to 3. All five are known issues | `make test` |
+| Unit and top-level tests | 385 of the 386 listed rows pass. The controller's 212 rows pass except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode), a known issue. The training unit's 157 bench, unit and model rows and the system bench's 17 rows (one and two ranks, x16 and byte mode) pass | `make test` |
 | Random regression | 200 of 200 seeds pass, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode | `make regress` |
-| Mutants | 52 rows in two draws, all on the controller: 44 killed, 5 proved equivalent by unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), 3 waived with reasons (`dv/mutants/waived.txt`); m45 left the table with the line it mutated. No draw covers the training unit yet | `make mutants` |
-| Formal proofs | 27 of 27 pass: the controller's 12 and the training unit's 15 (mux ownership, read steps only between read bursts, commands only inside the window, the window bound, and the eye finder against a reference function), with the depths and sizes in `formal/README.rst` | `make formal` |
-| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons. The training unit is not measured yet | `make coverage` |
-| Test-plan cover points | 17 of 17 items with every bin hit | `make coverage` |
-| Equivalence | the synthesized netlist of the full controller is equal to the RTL | `make eqcheck` |
-| Gate-level tests | `smoke` and `write_readback` pass on the routed netlist of the reduced sizes from unknown state, every control output known after reset, in a run before the latest refresh and scheduler changes | `make gls` |
+| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| Formal proofs | 32 of 32 pass: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst` | `make formal` |
+| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, in the last landing's run. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 of 17 items with every bin hit, in the last landing's run. The training unit's 8 items are not measured | `make coverage` |
+| Equivalence | the synthesized netlist of the full controller is equal to the RTL, and each routed netlist of `make pnr` to its RTL | `make equiv`, `make pnr` |
+| Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
 The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their rows.
@@ -198,7 +208,7 @@ cover points alone.
 Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. The controller's
 row there is `regress_hp_all_bank`, which decides on the requirement's high-priority bound in all-bank refresh
 mode and fails. `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
-The training unit's rows are `trn_recenter_span8` and `sys_random` seeds 1, 2 and 3, described below.
+The training unit has no failing row.
 
 Missed targets and weaknesses found by reasoning, probes or review, and not yet mended, for the controller:
 
@@ -231,24 +241,28 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 
 Training unit:
 
-- Its closure has not been run: `make coverage` measures the controller's RTL only, no mutant draw covers the
-  training unit, and `make pnr`, `make eqcheck` and `make gls` do not take `fly_trn_top`. It has no cover
-  points yet. `make synth-trn` runs outside CI.
-- `trn_recenter_span8` (known issue) runs a re-centring pass with a span narrower than half the read eye, which
-  the specification now says cuts the eye, so its accuracy check fails.
-- `sys_random` seeds 1 to 3 (known issues) show two limits of the oscillator arithmetic of the plan. A drift
-  past `OSC_LIMIT` at an idle set point is discarded by every later round, so that set point is not tracked
-  until it is trained again. The linear change k x (base - count), with k set at the trained base, falls
-  short by an error that grows with the square of the drift (about 6 codes after 98 ps). The specification
-  gives no tracking accuracy.
-- A reset of the unit alone while it owns the bus returns the bus at once, so the unit's read beats still in
-  flight reach the controller as read data it did not request. The specification states this.
+- Its line and branch coverage and its cover points are not measured. The cover points are in the test plan
+  and sampled by a monitor in its bench (`dv/trn_tb/trn_tb_cover.sv`, counts with `+COVER_TRACE`), but the
+  bench does not build under Verilator, which runs out of memory when it inlines the test program's tasks, and
+  the system bench's Verilator build alone takes longer than the whole coverage run. `make coverage` therefore
+  measures the controller only. Until it measures the unit, the unit is not released.
+- `make synth-trn`, `make pnr TOP=fly_trn_top` and `make gls TOP=fly_trn_top` run outside CI. They were run
+  on the final RTL.
 - A window cut at its deadline still completes the operation that an engine has taken (up to a whole point),
   and a CBT of another set point first moves the PLL back, so the bus is held past the deadline by that much.
-- The proofs run at small sizes and, except the ownership, mux and read-step proofs, to a bounded depth: the
-  eye finder's with 3-bit codes and at most four codes a sweep, the window bound at depth 56 with engines,
-  comparators and the PLL assumed to answer within two cycles.
-- The system bench runs one rank of x16 dies. Two ranks and byte mode are trained in the unit's own bench only.
-- The channel model corrupts a bit outside its eye by inverting it, so a closed read bit together with a write
-  code outside the write eye can pass. The tests avoid that combination.
-- The margin of a tracking round at set point 0 is 12 cycles.
+- The proofs run at small sizes and, except the ownership, mux, divider, read-step and store proofs, to a
+  bounded depth: the eye finder's with 3-bit codes and at most four codes a sweep, the window bound at depth
+  56 with engines, comparators and the PLL assumed to answer within two cycles.
+- After a switch from a slower set point, a read DQS or gate code can be one loop step of that set point
+  away from the eye centre (up to 4 codes at set point 0 after tracking at set point 2), because the read
+  loops follow the drift in steps of the set point at which they ran. The budget of the specification allows
+  for it, and the measured worst is 6 codes with the drift since the last step.
+- A write offset or read step that the store takes in the cycle of a new burst's command reaches the outputs
+  after that burst and the ones that follow it without a gap, so under unbroken traffic it can wait longer
+  than `GAP_TIMEOUT` without a step window being requested.
+- A re-centring position below code 0 is taken as 0, so the drift sum stops at that clamp.
+- `trn_two_dies` drives one die's tDQS2DQ to about 660 ps, past the 250 to 600 ps range over which the
+  channel model keeps its write eyes within the code range at every set point. It stays at set point 0, where
+  this does no harm.
+- The tracking round's bus ownership at set point 0 is 751 cycles against 766. The release takes seven cycles
+  after the last MR19 data, and a one-cycle shorter release was tried and only moved the rounds in time.
