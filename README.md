@@ -98,8 +98,9 @@ make ci
 ```
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
-checks (`make synth`, then `make equiv`) and `make coverage` side by side; the last run of `.ci/run` from a clean clone
-took 26 minutes on an eight-core machine.
+checks (`make synth`, then `make equiv`) and `make coverage` side by side. The last run of `.ci/run` from a
+clean clone with an empty HOME took 48 minutes on an eight-core machine, set by `make coverage` (37 minutes)
+and the simulation checks after it; CI aims at half an hour, which it misses.
 
 | Target | What it runs |
 |---|---|
@@ -193,8 +194,8 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 | Random regression | 200 of 200 seeds pass, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode | `make regress` |
 | Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
 | Formal proofs | 32 of 32 pass: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst` | `make formal` |
-| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, in the last landing's run. The training unit is not measured (see Known issues) | `make coverage` |
-| Test-plan cover points | the controller's 17 of 17 items with every bin hit, in the last landing's run. The training unit's 8 items are not measured | `make coverage` |
+| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 of 17 items with every bin hit. The training unit's 8 items are not measured | `make coverage` |
 | Equivalence | the synthesized netlist of the full controller is equal to the RTL, and each routed netlist of `make pnr` to its RTL | `make equiv`, `make pnr` |
 | Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
@@ -246,6 +247,7 @@ Training unit:
   bench does not build under Verilator, which runs out of memory when it inlines the test program's tasks, and
   the system bench's Verilator build alone takes longer than the whole coverage run. `make coverage` therefore
   measures the controller only. Until it measures the unit, the unit is not released.
+- CI took 48 minutes against the aim of half an hour, most of it the controller's coverage builds.
 - `make synth-trn`, `make pnr TOP=fly_trn_top` and `make gls TOP=fly_trn_top` run outside CI. They were run
   on the final RTL.
 - A window cut at its deadline still completes the operation that an engine has taken (up to a whole point),
