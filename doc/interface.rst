@@ -194,7 +194,8 @@ The latencies below are fields of the timing bank that is active in the cycle in
   when every byte of the chunk is written. Otherwise MWR is used and the mask marks the bytes not written.
 * Read data. For a RD or MRR in cycle *t*, ``phy_rddata_en`` is high in cycles *t* + ``rddata_en`` and
   *t* + ``rddata_en`` + 1. The PHY must return ``phy_rddata_valid`` exactly ``rdlat`` cycles after each
-  ``phy_rddata_en`` cycle, with bytes 0 to 15 first. The controller never back-pressures read data.
+  ``phy_rddata_en`` cycle, with bytes 0 to 15 first. The controller never back-pressures read data. Read
+  data that arrives while no read is outstanding, such as data that the PHY still owed at a reset, is ignored.
 * MRR data. The mode-register value is byte 0 of the first data cycle. In byte mode the second die's value is
   byte 1. The controller reads only bytes 0 and 1 of the first data cycle, and the PHY may return any value in
   the other bytes and in byte 1 of an x16 device.
@@ -214,7 +215,9 @@ The latencies below are fields of the timing bank that is active in the cycle in
 * PHY update. The PHY raises ``phy_phyupd_req``. The controller runs the PHY-update script, which raises
   ``phy_phyupd_ack`` once the command bus is quiet. The PHY drops the request and the controller drops the
   acknowledge. If the request is already low when the script starts the acknowledge, the handshake completes
-  without raising ``phy_phyupd_ack``.
+  without raising ``phy_phyupd_ack``. After a PHY-update handshake that timed out, a PHY that still needs an
+  update drops ``phy_phyupd_req`` for at least one cycle and raises it again. A request that stays high is not
+  served again.
 
 Transactions
 ------------
@@ -237,7 +240,8 @@ follows the registers one cycle late. A write to one of them applies to bursts w
 least two cycles after the cycle in which the APB write completes. A burst is mapped chunk by chunk while it is
 split and while its W beats are taken, so ``MAP0`` to ``MAP4``, ``BANK_XOR``, ``DEV.ROW_BITS`` and
 ``DEV.TWO_RANKS`` must be changed only while no AXI transaction is outstanding. ``CAPACITY`` is checked at the
-handshake and can be changed at any time. ``rst_n`` must be held low for at least two cycles, so that the copy
+handshake and can be changed at any time. ``DEV.REF_PER_BANK`` must be set before ``CTRL.TRAFFIC_EN`` is first
+set after reset. ``rst_n`` must be held low for at least two cycles, so that the copy
 holds the reset values when the reset ends.
 
 Bursts
@@ -372,7 +376,7 @@ Offset     Name            Access Fields (reset value)
 0x020      MAP4            rw     BANK0, BANK1, BANK2, RANK, CH (7, 8, 9, 26, 0)
 0x024      BANK_XOR        rw     per bank bit *b*: [8b+4:8b] row bit, [8b+7] enable (0)
 0x030      SCHED0          rw     [9:0] AGE_CAP cycles (256), [20:16] WR_HI (12), [28:24] WR_LO (4)
-0x034      SCHED1          rw     [9:0] IDLE_CLOSE cycles, 0 never (64), [19:16] QOS_THR (12)
+0x034      SCHED1          rw     [9:0] IDLE_CLOSE cycles after the bank's last CAS, 0 never (64), [19:16] QOS_THR (12)
 0x040      REF             rw     [3:0] POSTPONE_MAX (8), [7:4] PULLIN_MAX (2), [31:16] MR4_INTERVAL (0)
 0x044      PWR             rw     [9:0] PD_IDLE cycles, 0 never (0), [31:16] SR_IDLE, 0 never (0)
 0x048      PWR_CTRL        rw     [1:0] SR_REQ, one bit per rank (0)
@@ -408,7 +412,8 @@ Field details:
 * ``MR4_TABLE`` entry *c* at bits [4c+3:4c] applies while the worst MR4 rate code read is *c*: [1:0] SCALE of
   the refresh interval (0: x0.25, 1: x0.5, 2: x1, 3: x2), [2] DERATE, [3] OVERTEMP (raises the OVERTEMP
   interrupt). The reset table refreshes at x2 for codes 0 to 2, x1 for code 3, x0.5 for code 4, x0.25 for
-  codes 5 to 7, with derating for codes 6 and 7 and over-temperature for code 7.
+  codes 5 to 7, with derating for codes 6 and 7 and over-temperature for code 7. Before the first MR4 result
+  of a rank, its interval is not scaled (x1).
 * ``REF_STATUS``: refresh debt per rank as a signed 4-bit value saturated to -8 to +7, ch0 rank 0 at [3:0],
   ch0 rank 1 at [7:4], ch1 rank 0 at [11:8], ch1 rank 1 at [15:12]. [17:16] derating active per channel
   (from the MR4 table only), [21:18] power-down and [25:22] self-refresh, in the order ch0 rank 0, ch0 rank 1,
@@ -494,6 +499,7 @@ Field                        Limit
 ``wrlat``, ``rddata_en``     1 to 255 (0 acts as 1)
 ``rddata_en`` + ``rdlat``    at most 30
 ``ccd``                      at least 2
+``ras`` + ``d_ras``          at least ``rcd`` + ``d_rcd``
 ============================ ========================
 
 The read-return tag FIFO holds 16 reads per channel, which covers ``rddata_en`` + ``rdlat`` of 30 cycles at
@@ -503,9 +509,10 @@ forwards) are at least two cycles apart, and so are its WR and MWR commands.
 A bank is precharged when it is closed, ``rp_pb`` has passed since its last PRE and ``rfc_pb`` since its last
 REFpb. A PRE to a closed bank has no effect and restarts no timer. The bank rules also hold: an ACT needs its
 bank precharged, a CAS needs its row open, a REFab or SRE needs every bank of the rank precharged, a REFpb
-needs its bank precharged, a rank in power-down takes only PDX and a rank in self-refresh only SRX. A PDE or
-SRE is issued only when every bank of the rank meets its precharge timers and no data transfer of the channel
-is in flight. The controller keeps every one of these rules for every command it issues, whether it comes from
+needs its bank precharged, a rank in power-down takes only PDX and a rank in self-refresh only SRX. A PDE is
+issued only when a PREab of the rank would meet its timers (``ras``, ``rtp`` and ``wtp`` of every open bank)
+and no data transfer of the channel is in flight, so power-down can begin with banks open, precharging or
+refreshing. An SRE needs every bank of the rank precharged and no data transfer in flight. The controller keeps every one of these rules for every command it issues, whether it comes from
 traffic, refresh or a script.
 
 Sequencer
@@ -588,7 +595,10 @@ Opcode  Name    Fields and action
                 rest (``phy_init_complete`` high and ``phy_ctrlupd_ack`` low), then runs the whole
                 handshake. The wait for rest and the first step together take at most ``TIMEOUT``
                 + 1 cycles, and each later step at most ``TIMEOUT`` + 1. On a timeout the request is
-                withdrawn and the script jumps to the handler.
+                withdrawn and the script jumps to the handler. After a timeout of a frequency-change
+                handshake the PHY may still be returning to its set point, with the clock changing,
+                so a handler must POLL the PHY status until ``phy_init_complete`` is high before its
+                first CMD.
 5       WREG    [27:24] register (below), [23:0] value.
 6       BR      [27:24] condition, [23] negate, [9:0] target.
 7       CALL    [9:0] target. The return stack is four deep.
@@ -602,8 +612,9 @@ Opcode  Name    Fields and action
 
 An instruction takes three cycles (fetch, decode and execute) plus the cycles it waits. WAIT waits as above,
 CMD until its command has issued on every masked channel, POLL until a match or its timeout, PHY until the
-handshake ends or times out, and QUIESCE until both grants. A BR, for example, takes three cycles and a WAIT
-of 0 takes four.
+handshake ends or times out, and QUIESCE until both grants. A BR, for example, takes three cycles, a WAIT
+of 0 takes four, and a POLL whose first compare matches takes four, because its source is sampled one cycle
+before the compare.
 
 === ========== ======================================================================= ===========
 No. Register   Use                                                                     Reset
@@ -677,6 +688,8 @@ RET            empty stack
 DJNZ           a register other than 3 or 4
 ============== ==========================================================================================
 
+After a fetch past word 1023, ``SEQ_PC`` shows 0.
+
 The sequencer releases the buses and the refresh hold at a fault only if no swap mark has issued since the
 last END and no PHY handshake is open. A handshake that timed out stays open until the PHY is back at rest.
 Otherwise it keeps them, because the active bank may not match the DRAM and the PHY, until a software start of
@@ -705,7 +718,8 @@ change ends the running interval at once, which adds one unit of debt, because a
 clock cannot be carried over. Each expiry adds one unit of debt. A REFpb pays one unit, and a REFab pays one unit in all-bank mode. In per-bank mode a
 REFab pays up to eight units but never takes the debt below zero. Refresh is postponed while the rank is busy
 until the debt reaches ``POSTPONE_MAX``, when it becomes forced, and is pulled in when the whole rank is idle
-down to a debt of -``PULLIN_MAX``. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
+down to a debt of -``PULLIN_MAX``. No payment takes the debt below -``PULLIN_MAX``, a script's refresh
+included. The debt saturates at 15. REF_OVERDUE is raised at every expiry that leaves
 the debt above ``POSTPONE_MAX``. In all-bank mode a refresh whose debt equals ``POSTPONE_MAX`` is not forced
 while a high-priority request is queued for the rank, until the middle of the refresh interval.
 
