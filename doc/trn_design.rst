@@ -290,8 +290,8 @@ appear in the next cycle.
 
 The offsets (write, read and gate of each channel, rank and lane) sit beside the active registers. The tracked
 codes are a register loaded every cycle with the trained codes plus their offsets, clamped to 0 to 255, computed
-from the next values of both, so a code or offset that the store takes is seen at the outputs in the next
-cycle, as a code was before offsets existed. The codes that drive the PHY are the tracked codes with the trial
+from the registered values of both, so a code or offset that the store takes in cycle *t* is seen at the
+outputs in cycle *t* + 2. The codes that drive the PHY are the tracked codes with the trial
 code of the sweep in place of one field of the rank under training, the receive Vref under test and the held CA
 code.
 

@@ -249,7 +249,9 @@ cycles, and the bus is handed back. ``mc_phyupd_req`` therefore falls no later t
 of that operation, plus the PLL's return where it applies, plus ``TIMEOUT`` plus 32 cycles after the
 acknowledge rose. The unit reports the
 DEADLINE error. A training start ends with its window: ``BUSY`` falls, the steps not yet finished do not run,
-and the step that was cut off writes no result. A tracking window that reaches its deadline writes no
+and the step that was cut off writes no result. A cut that comes before a step has written its results cuts
+it off, even after its last transfer. After a cut, ``BUSY`` can fall before the window has drained, which
+``WINDOW`` shows. A tracking window that reaches its deadline writes no
 oscillator result and applies no read step or write offset. Software must program both deadlines above zero.
 
 Withdrawn acknowledge
@@ -452,8 +454,8 @@ and nothing runs, when any of these holds in the cycle of the command:
 
 Otherwise ``BUSY`` rises and the enabled steps run in the order CBT, WL, GATE, RDEYE, WREYE, BASE, in one
 PHY-update window for the whole start or, with ``WIN_PER_STEP``, in one window for each step. Each step runs
-rank by rank, and on the enabled channels in parallel with the same sweep values. A rank in self-refresh when
-its turn comes is skipped and reported with the SR_SKIP error. The transfers of a point go to the rank under
+rank by rank, and on the enabled channels in parallel with the same sweep values. A rank in self-refresh on
+any enabled channel when its turn comes is skipped on every channel and reported with the SR_SKIP error. The transfers of a point go to the rank under
 training only. When the last step ends, ``BUSY`` falls and the DONE event is raised. ``CMD.ABORT`` ends the
 start at the next point boundary as a deadline does, and raises DONE with no error. A start whose window
 reaches its deadline, has its acknowledge withdrawn or meets a timeout ends in the same way with its error,
@@ -580,12 +582,11 @@ rd_dqs, and the gate offset, added to gate. The code outputs carry
 * every other code as trained.
 
 The sum is registered from the active registers and the offsets, so a code or offset that the store takes in
-cycle *t* is seen at the outputs in cycle *t* + 2. The tracked read codes of a channel (rd_dqs, gate, rd_dq
-and rd_vref of both ranks) hold their value in every cycle in which a read burst of that channel is in flight
-or a read-type command of that channel is on ``phy_cmd``, and its tracked wr_dq codes hold while a write burst
-of that channel is in flight or a write-type command is on ``phy_cmd`` (bursts as in `Read tracking`_ and
-`Oscillator rounds`_). A change then reaches the outputs in the first cycle without, so no code of a burst
-changes under it. A clamp loses nothing, because the offset keeps its value and the code returns when the drift does.
+cycle *t* is seen at the outputs in cycle *t* + 2. A change of a channel's tracked read codes (rd_dqs, gate,
+rd_dq and rd_vref of both ranks) or of its tracked wr_dq codes reaches the outputs only in a cycle that follows
+a cycle in which no burst of its kind was in flight on the channel, a burst counting from its command (read and
+write bursts as in `Read tracking`_ and `Oscillator rounds`_). It can therefore appear in the cycle of a
+command, and the codes then hold through that burst. A clamp loses nothing, because the offset keeps its value and the code returns when the drift does.
 The offset of set point *s* for a drift value X with reference X0 and code scale S = ``CODE_SCALE`` of *s* is
 
   offset = (S x (X - X0) + 2\ :sup:`15`) >>> 16, saturated to -256 to 255,
@@ -609,9 +610,11 @@ Oscillator rounds
 ~~~~~~~~~~~~~~~~~
 
 Write timing is tracked with the DRAM's DQS interval oscillator while ``OSC_EN`` is set. A round is due
-``OSC_INTERVAL`` x 256 cycles of the active set point after the end of the previous round, after ``OSC_EN``
-is set, after a frequency change or after ``mc_rst_n`` rises. An interval of 0 disables periodic rounds. A
-round is also requested by ``CMD.OSC_NOW``, after a frequency change with ``TRK_AFTER_SWITCH``, after the SRX
+``OSC_INTERVAL`` x 256 cycles of the active set point after the ROUND event of the previous round, after ``OSC_EN``
+is set, after a frequency change or after ``mc_rst_n`` rises. An interval of 0 disables periodic rounds. The
+interval timer runs on through a frequency change. A round that falls due meanwhile, against the interval of
+the set point active at that moment, is requested when the change ends, and otherwise the interval restarts
+when the change ends. A round is also requested by ``CMD.OSC_NOW``, after a frequency change with ``TRK_AFTER_SWITCH``, after the SRX
 of a rank, and at once by a measurement beyond the limit (below). Requests that arrive while a round is
 pending or running are merged into it.
 
@@ -654,8 +657,7 @@ A candidate is control state and is dropped by ``trn_rst_n``.
 
 A pending write offset is applied only in a cycle in which no write burst of its channel was in flight in the
 cycle before. A write burst is in flight from its write-type command (WR, MWR or MPC WR FIFO) on ``phy_cmd``
-through its second ``phy_wrdata_en`` cycle. A write command in the cycle of the change holds the tracked write
-codes (see `Drift state and offsets`_), so no code changes under a burst. If the offset puts a wr_dq code of the lane outside 0 to 255, the code is
+through its second ``phy_wrdata_en`` cycle. If the offset puts a wr_dq code of the lane outside 0 to 255, the code is
 clamped at the output and CLAMP is raised.
 
 Read tracking
@@ -675,8 +677,7 @@ counted only while the controller owns the bus, so votes of the unit's own reads
 
 A pending step is applied only in a cycle in which no read burst of its channel was in flight in the cycle
 before. A burst is in flight from its read-type command (RD, MRR, MPC RD FIFO or MPC RD DQ calibration) through
-its last returning beat, and a read command in the cycle of the step holds the tracked read codes, so no code
-changes under a burst. A step is not made while its code is clamped in the step's direction: a step up of a code whose
+its last returning beat. A step is not made while its code is clamped in the step's direction: a step up of a code whose
 trained value plus offset is 255 or more, or a step down of one at 0 or less, or a step that would take the
 offset outside -256 to 255, is dropped and raises CLAMP, so the drift sum cannot run away. An applied step
 adds ``CODE_PS`` of the active set point, with the step's sign, to the drift sum of its loop, so the drift it
@@ -754,7 +755,8 @@ Bit   Error      Case                                                       Acti
 Bit   Event         Raised when
 ===== ============= ===================================================================
 16    DONE          a training start ended, however it ended (not a refused start)
-17    ROUND         an oscillator round ended
+17    ROUND         an oscillator round ended that was not cut off (a deadline or withdrawal
+                    raises no ROUND)
 18    SWITCH        a frequency change completed (not a withdrawn one)
 ===== ============= ===================================================================
 
@@ -1000,7 +1002,8 @@ FILL_BUSY     a default fill is running
 WIN_BUSY      a code window access is running (see `Code window`_)
 ACTIVE_SP     the set point whose codes drive the PHY. It keeps its value through ``trn_rst_n`` and is
               undefined before the first default fill.
-STEP, RANK    step and rank in progress while BUSY is high
+STEP, RANK    step and rank in progress while BUSY is high. Between steps, and while the last window drains,
+              they may show a step or rank that does not run.
 SR            rank in self-refresh, bit 2 x channel + rank
 ============= ======================================================================================================
 
@@ -1013,7 +1016,8 @@ without a passing run of ``MIN_WIDTH``, and bit 8 + 2 x *c* + *l* (EDGE) is set 
 edge on that lane. They are cleared by writing one and raise no interrupt of their own (the EYE and EDGE
 errors do). ``EYE_WIDTH`` and ``EYE_VREF`` hold the results of the last eye-mode step or re-centring pass,
 byte 2 x *c* + *l* for lane *l* of channel *c*: the narrowest width of the lane's group at the chosen Vref
-and the chosen Vref (0 without a Vref sweep). ``OSC_COUNTcr`` holds the last oscillator count of each lane of
+and the chosen Vref (0 without a Vref sweep). After a CBT step they show its CS sweep. After a re-centring
+pass they show its last rank, and 0 in the lanes of a channel on which that rank did not run. ``OSC_COUNTcr`` holds the last oscillator count of each lane of
 channel *c* rank *r*, also from a BASE step.
 
 Code window
