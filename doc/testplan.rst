@@ -306,6 +306,12 @@ Test                                         Content
 ``trn_sr_round``                             a round while a rank is in self-refresh leaves it out, and its exit
                                              brings a round of its own
 ``trn_withdraw``                             the controller withdraws its acknowledge in a training window
+``trn_withdraw_traffic``                     a read-eye start whose acknowledge is withdrawn 8 to 55 cycles after
+                                             the unit's first command, with controller reads and writes on both
+                                             channels after the window: no command or enable of the unit at the
+                                             PHY after the first cycle with the acknowledge low other than the
+                                             enables of its commands up to that cycle, the controller's group
+                                             passed from the second cycle, and every controller read checked
 ``trn_fc_withdraw``                          a frequency change withdrawn at several points returns to the old
                                              set point
 ``trn_reset_traffic``                        a reset of the unit alone under traffic with tracking running, and
@@ -466,7 +472,7 @@ tracking accuracy after a   write codes as above plus the drift since  ``trn_idl
 switch                      the last round, read DQS and gate codes    ``trn_track_accuracy`` (``accuracy:`` line),
                             one code plus one loop step of the set     ``sys_random`` and ``sys_wr_offset``
                             point where they last stepped              (``switch_write_*``, ``switch_accuracy_*``)
-withdrawal                  owner back by the second cycle after the   not measured by a test yet
+withdrawal                  owner back by the second cycle after the   ``trn_withdraw_traffic``
                             acknowledge falls
 code window access          ``WIN_BUSY`` low within 256 cycles         not measured yet. The benches wait up to
                                                                        400 cycles.

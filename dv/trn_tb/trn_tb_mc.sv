@@ -62,6 +62,7 @@ module trn_tb_mc
   bit  upd_refab = 0;
   bit  upd_preab = 0;
   int  upd_withdraw_after = -1;
+  bit  upd_withdraw_now = 0;
 
   // the script ends with the largest gap of the set point, as the unit's last command may still be in its gap
   int  upd_end_wait[NUM_SP] = '{134, 67, 34};
@@ -458,12 +459,108 @@ module trn_tb_mc
     end
   endtask
 
+  // One open row with a write or a read every stream_every cycles, so that a burst is always in flight. The row
+  // closes only when the unit asks for the bus, and opens again as soon as the script gives it back.
+  bit stream_on = 0;
+  bit stream_reads = 0;
+  int stream_every = 3;
+
+  task automatic stream(int ch);
+    forever begin
+      timing_t t;
+      longint act_at;
+      longint last_cas;
+      int bank;
+      int row;
+      int cols[4];
+      wait (stream_on && mc_rst_n === 1'b1 && mc_phyupd_req !== 1'b1);
+      chan_lock[ch].get();
+      t = tim();
+      bank = $urandom_range(NUM_BANKS - 1);
+      row = $urandom_range(row_span - 1);
+      send(ch, CMD_ACT, NUM_RANKS'(1), BANK_W'(bank), ROW_W'(row));
+      act_at = edge_n;
+      last_cas = edge_n;
+      wait_cycles(int'(t.rcd) - 1);
+
+      // reads need data of their own first
+      for (int i = 0; i < 4 && stream_reads; i++) begin
+        logic [CHUNK_W-1:0] chunk;
+        wr_beat_t beat;
+        longint k;
+        cols[i] = 8 * i + $urandom_range(7);
+        k = key(ch, 0, bank, row, cols[i]);
+        for (int w = 0; w < CHUNK_W / 32; w++) chunk[32*w+:32] = $urandom();
+        send(ch, CMD_WR, NUM_RANKS'(1), BANK_W'(bank), '0, COL_W'(cols[i]));
+        beat.cycle = edge_n + int'(t.wrlat);
+        beat.data = chunk[127:0];
+        beat.mask = '0;
+        wr_q[ch].push_back(beat);
+        beat.cycle = edge_n + int'(t.wrlat) + 1;
+        beat.data = chunk[255:128];
+        wr_q[ch].push_back(beat);
+        if (!mem.exists(k)) written_keys[ch].push_back(k);
+        mem[k] = chunk;
+        writes_done++;
+        last_cas = edge_n;
+        wait_cycles(int'(t.ccd) - 1);
+      end
+      if (stream_reads) while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtr)) @(posedge clk);
+
+      for (int i = 0; stream_on && mc_phyupd_req !== 1'b1 && mc_rst_n === 1'b1; i++) begin
+        logic [CHUNK_W-1:0] chunk;
+        longint k;
+        if (stream_reads) begin
+          rd_beat_t beat;
+          k = key(ch, 0, bank, row, cols[i % 4]);
+          send(ch, CMD_RD, NUM_RANKS'(1), BANK_W'(bank), '0, COL_W'(cols[i % 4]));
+          beat.check = 1;
+          beat.valid_bytes = '1;
+          beat.what = $sformatf("stream RD b%0d row %0d col %0d", bank, row, cols[i % 4]);
+          beat.cycle = edge_n + int'(t.rddata_en) + int'(t.rdlat);
+          beat.data = mem[k][127:0];
+          rd_exp_q[ch].push_back(beat);
+          beat.cycle = edge_n + int'(t.rddata_en) + 1 + int'(t.rdlat);
+          beat.data = mem[k][255:128];
+          rd_exp_q[ch].push_back(beat);
+        end else begin
+          wr_beat_t beat;
+          int col;
+          col = $urandom_range(63);
+          k = key(ch, 0, bank, row, col);
+          for (int w = 0; w < CHUNK_W / 32; w++) chunk[32*w+:32] = $urandom();
+          send(ch, CMD_WR, NUM_RANKS'(1), BANK_W'(bank), '0, COL_W'(col));
+          beat.cycle = edge_n + int'(t.wrlat);
+          beat.data = chunk[127:0];
+          beat.mask = '0;
+          wr_q[ch].push_back(beat);
+          beat.cycle = edge_n + int'(t.wrlat) + 1;
+          beat.data = chunk[255:128];
+          wr_q[ch].push_back(beat);
+          if (!mem.exists(k)) written_keys[ch].push_back(k);
+          mem[k] = chunk;
+          writes_done++;
+        end
+        last_cas = edge_n;
+        wait_cycles(stream_every - 1);
+      end
+
+      while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtp) || edge_n < last_cas + int'(t.rtp)
+             || edge_n < act_at + int'(t.ras))
+        @(posedge clk);
+      send(ch, CMD_PRE, NUM_RANKS'(1), BANK_W'(bank));
+      wait_cycles(int'(t.rp_pb));
+      chan_lock[ch].put();
+    end
+  endtask
+
   initial begin
     for (int c = 0; c < NUM_CH; c++) begin
       automatic int ch = c;
       fork
         traffic(ch);
         refresher(ch);
+        stream(ch);
       join_none
     end
   end
@@ -559,6 +656,7 @@ module trn_tb_mc
           windows++;
           while (mc_phyupd_req === 1'b1 && mc_rst_n === 1'b1) begin
             if (upd_withdraw_after >= 0 && edge_n - last_ack_rise >= upd_withdraw_after) break;
+            if (upd_withdraw_now) break;
             @(posedge clk);
           end
           last_window_len = edge_n - last_ack_rise;
@@ -569,7 +667,8 @@ module trn_tb_mc
           @(posedge clk);
           wait_cycles(upd_end_wait[sp]);
           // a withdrawn request stays up, so wait for it to fall before serving another
-          while (mc_phyupd_req === 1'b1 && upd_withdraw_after >= 0 && mc_rst_n === 1'b1) @(posedge clk);
+          while (mc_phyupd_req === 1'b1 && (upd_withdraw_after >= 0 || upd_withdraw_now) && mc_rst_n === 1'b1)
+            @(posedge clk);
         end
         release_bus();
         script_lock.put();

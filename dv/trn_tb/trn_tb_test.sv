@@ -228,6 +228,7 @@ module trn_tb_test;
   `include "trn_tb_flow.svh"
   `include "trn_tb_tests.svh"
   `include "trn_tb_drift.svh"
+  `include "trn_tb_races.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";

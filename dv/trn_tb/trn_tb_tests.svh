@@ -1855,6 +1855,7 @@
       "reset_sr": test_reset_sr();
       "clamp": test_clamp();
       "track_accuracy": test_track_accuracy();
+      "withdraw_traffic": test_withdraw_traffic(8, 55);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
