@@ -331,6 +331,14 @@ Test                                         Content
 ``trn_write_gap``                            back-to-back writes resumed at the release of a round whose offset
                                              passes the threshold, and a switch requested while an offset is
                                              pending, with the model's write-code rule on (T6)
+``trn_gap_writes``                           a write every third cycle on both channels, rows kept open and each
+                                             window acknowledged 4 cycles after its request, a 40 ps step of
+                                             every die and a round, for ``GAP_TIMEOUT`` 8 to 90: every die's
+                                             offset at the ports, under the writes, ``GAP_TIMEOUT`` + 600 cycles
+                                             after the ROUND event
+``trn_gap_reads``                            a read every third cycle with tDQSCK drifting one way, for
+                                             ``GAP_TIMEOUT`` 8, 24, 41, 64 and 90: the read DQS and gate codes
+                                             follow the model within three codes under the reads
 ``trn_sr_step``                              a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
                                              with the codes after the confirming round and writes throughout (T7)
 ``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
@@ -463,8 +471,9 @@ window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err
                             the acknowledge                            ``trn_err_trk_deadline`` (``window of``
                                                                        lines)
 read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
-                            window requested                           ``trk_wr_gap``, ``trk_wr_window`` and
-                                                                       ``trn_read_windows``
+                            window requested                           ``trk_wr_gap``, ``trk_wr_window``,
+                                                                       ``trn_read_windows``, ``trn_gap_writes``
+                                                                       and ``trn_gap_reads``
 write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``
                             write-eye centre once a round's offsets    (exact against the reference), ``sys_*``
                             are applied                                (``write_accuracy_*``, ``tracking_rounds``)

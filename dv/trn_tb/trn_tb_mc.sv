@@ -63,6 +63,7 @@ module trn_tb_mc
   bit  upd_preab = 0;
   int  upd_withdraw_after = -1;
   bit  upd_withdraw_now = 0;
+  int  upd_ack_after = -1;
 
   // the script ends with the largest gap of the set point, as the unit's last command may still be in its gap
   int  upd_end_wait[NUM_SP] = '{134, 67, 34};
@@ -460,10 +461,11 @@ module trn_tb_mc
   endtask
 
   // One open row with a write or a read every stream_every cycles, so that a burst is always in flight. The row
-  // closes only when the unit asks for the bus, and opens again as soon as the script gives it back.
-  bit stream_on = 0;
-  bit stream_reads = 0;
-  int stream_every = 3;
+  // stays open through the unit's windows and closes when the stream stops, which also pays the refreshes owed.
+  bit     stream_on = 0;
+  bit     stream_reads = 0;
+  int     stream_every = 3;
+  longint stream_refreshed[NUM_CH] = '{-1, -1};
 
   task automatic stream(int ch);
     forever begin
@@ -481,6 +483,7 @@ module trn_tb_mc
       send(ch, CMD_ACT, NUM_RANKS'(1), BANK_W'(bank), ROW_W'(row));
       act_at = edge_n;
       last_cas = edge_n;
+      if (stream_refreshed[ch] < 0) stream_refreshed[ch] = edge_n;
       wait_cycles(int'(t.rcd) - 1);
 
       // reads need data of their own first
@@ -507,9 +510,18 @@ module trn_tb_mc
       end
       if (stream_reads) while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtr)) @(posedge clk);
 
-      for (int i = 0; stream_on && mc_phyupd_req !== 1'b1 && mc_rst_n === 1'b1; i++) begin
+      for (int i = 0; stream_on && mc_rst_n === 1'b1; i++) begin
         logic [CHUNK_W-1:0] chunk;
         longint k;
+
+        // hand the bus over with the row open; the unit's windows need no idle bank
+        if (mc_phyupd_req === 1'b1) begin
+          chan_lock[ch].put();
+          wait (mc_phyupd_req !== 1'b1);
+          chan_lock[ch].get();
+          continue;
+        end
+
         if (stream_reads) begin
           rd_beat_t beat;
           k = key(ch, 0, bank, row, cols[i % 4]);
@@ -523,6 +535,7 @@ module trn_tb_mc
           beat.cycle = edge_n + int'(t.rddata_en) + 1 + int'(t.rdlat);
           beat.data = mem[k][255:128];
           rd_exp_q[ch].push_back(beat);
+          last_rd_cmd[ch] = edge_n;
         end else begin
           wr_beat_t beat;
           int col;
@@ -545,11 +558,17 @@ module trn_tb_mc
         wait_cycles(stream_every - 1);
       end
 
+      // close the row and pay the refreshes owed since the last stop
       while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtp) || edge_n < last_cas + int'(t.rtp)
              || edge_n < act_at + int'(t.ras))
         @(posedge clk);
       send(ch, CMD_PRE, NUM_RANKS'(1), BANK_W'(bank));
       wait_cycles(int'(t.rp_pb));
+      while (edge_n - stream_refreshed[ch] >= longint'(t.refi)) begin
+        send(ch, CMD_REFAB, NUM_RANKS'(1));
+        wait_cycles(int'(t.rfc_ab));
+        stream_refreshed[ch] += longint'(t.refi);
+      end
       chan_lock[ch].put();
     end
   endtask
@@ -638,8 +657,16 @@ module trn_tb_mc
       @(posedge clk);
       if (mc_rst_n === 1'b1 && mc_phyupd_req === 1'b1 && !mc_phyupd_ack) begin
         script_lock.get();
-        repeat ((upd_delay_max > 0) ? $urandom_range(upd_delay_max) : 0) @(posedge clk);
-        quiesce();
+        if (upd_ack_after >= 0) begin
+          // a fixed delay with no drain: the unit waits for the data in flight before it takes the bus
+          longint seen_at;
+          seen_at = edge_n;
+          for (int c = 0; c < NUM_CH; c++) chan_lock[c].get();
+          while (edge_n < seen_at + upd_ack_after - 1) @(posedge clk);
+        end else begin
+          repeat ((upd_delay_max > 0) ? $urandom_range(upd_delay_max) : 0) @(posedge clk);
+          quiesce();
+        end
         if (upd_refab || upd_preab) begin
           for (int c = 0; c < NUM_CH; c++) begin
             automatic int ch = c;

@@ -176,3 +176,223 @@
     checks++;
     if (tb_trn_top.u_mc.reads_checked == 0) fail("no controller read was checked");
   endtask
+
+  // gaps as short as the script rule allows, so the stream resumes soon after each window
+  task automatic short_gaps();
+    cfg.sp[0].t_vref = 16;
+    cfg.sp[0].t_cbt = 16;
+    reg_write(R_SP + 12'(8), sp_words(cfg.sp[0])[2]);
+    tb_trn_top.u_mc.upd_end_wait = '{16, 8, 4};
+  endtask
+
+  // write codes at the ports, read while the stream runs, against the offsets of the last round's counts
+  task automatic check_offsets_out(tb_codes_t stored[NUM_CH], string what);
+    for (int c = 0; c < NUM_CH; c++) begin
+      tb_codes_t got;
+      got = port_codes(c, 0);
+      checks++;
+      for (int l = 0; l < LANES; l++) begin
+        int count;
+        int m;
+        int off;
+        count = int'(round_count[c][0][cfg.byte_mode ? l : 0]);
+        m = delay_of(int'(cfg.sp[0].osc_ps), count);
+        off = (stored[c].d0[l] == 0) ? 0 : offset_of(code_scale(0), m, int'(stored[c].d0[l]));
+        for (int b = 0; b < LANE_BITS; b++) begin
+          int want;
+          want = sat_code(int'(stored[c].wr_dq[l][b]) + off);
+          if (int'(got.wr_dq[l][b]) != want) begin
+            fail($sformatf("%s: ch%0d lane %0d bit %0d write code %0d, trained %0d plus offset %0d (count %0d, M %0d, d0 %0d)",
+                           what, c, l, b, got.wr_dq[l][b], stored[c].wr_dq[l][b], off, count, m, stored[c].d0[l]));
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Rounds under a write every third cycle on both channels, so that no write gap opens outside the windows.
+  // Every offset must reach the ports through a step window within GAP_TIMEOUT of becoming pending, and every
+  // die's offset is pending by the ROUND event at the latest.
+  task automatic test_gap_writes(int first, int last);
+    tb_codes_t stored[NUM_CH];
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    short_gaps();
+    cfg.osc_en = 1;
+    cfg.osc_threshold = 1;
+    cfg.osc_limit = 400;
+    program_tracking();
+    irq_clear();
+    for (int c = 0; c < NUM_CH; c++) read_rank(0, c, 0, stored[c]);
+    tb_trn_top.u_mc.stream_every = 3;
+    tb_trn_top.u_mc.stream_reads = 0;
+    tb_trn_top.u_mc.upd_ack_after = 4;
+
+    for (int g = first; g <= last; g++) begin
+      int windows;
+      int writes;
+      cfg.gap_timeout = 16'(g);
+      reg_write(R_VOTE, {cfg.gap_timeout, cfg.gate_threshold, cfg.vote_threshold});
+      tb_trn_top.u_mc.stream_on = 1;
+      cycles(100);
+      step_delays((g % 2 == 0) ? 40.0 : -40.0);
+      reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_ROUND));
+      windows = tb_trn_top.u_mc.windows;
+      command(CMD_OSC_NOW);
+      wait_round($sformatf("GAP_TIMEOUT %0d", g));
+      writes = tb_trn_top.u_mc.writes_done;
+      cycles(g + 600);
+      checks++;
+      if (tb_trn_top.u_mc.writes_done - writes < 100) fail($sformatf("GAP_TIMEOUT %0d: the write stream stalled", g));
+      check_offsets_out(stored, $sformatf("GAP_TIMEOUT %0d, under writes, %0d windows since the request", g,
+                                          tb_trn_top.u_mc.windows - windows));
+      tb_trn_top.u_mc.stream_on = 0;
+      cycles(100);
+      check_offsets_out(stored, $sformatf("GAP_TIMEOUT %0d, writes stopped", g));
+    end
+    expect_errors('0, "rounds under unbroken writes");
+  endtask
+
+  // Votes in one direction under a read every third cycle: every read step reaches the ports through step
+  // windows, so the read codes follow the moving centre.
+  task automatic test_gap_reads(int gaps[$]);
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    short_gaps();
+    cfg.rd_en = 1;
+    cfg.gate_en = 1;
+    cfg.vote_threshold = 8;
+    cfg.gate_threshold = 8;
+    program_tracking();
+    tb_trn_top.u_phy.set_gate_window(128, 16, -int'($signed(cfg.sweep[STEP_GATE].edge_offset)));
+    irq_clear();
+    tb_trn_top.u_mc.stream_every = 3;
+    tb_trn_top.u_mc.stream_reads = 1;
+    tb_trn_top.u_mc.upd_ack_after = 4;
+    foreach (gaps[i]) begin
+      int windows;
+      cfg.gap_timeout = 16'(gaps[i]);
+      reg_write(R_VOTE, {cfg.gap_timeout, cfg.gate_threshold, cfg.vote_threshold});
+      for (int c = 0; c < NUM_CH; c++) tb_trn_top.u_phy.set_dqsck_drift(c, 0, (i % 2 == 0) ? 1.0 : -1.0);
+      windows = tb_trn_top.u_mc.windows;
+      tb_trn_top.u_mc.stream_on = 1;
+      for (int k = 0; k < 4; k++) begin
+        cycles(int'(5000.0 / 1.875));
+        check_read_tracking(0, 3, $sformatf("GAP_TIMEOUT %0d, under reads, after %0d us", gaps[i], 5 * (k + 1)));
+      end
+      $display("GAP_TIMEOUT %0d: %0d step windows", gaps[i], tb_trn_top.u_mc.windows - windows);
+      checks++;
+      if (tb_trn_top.u_mc.windows == windows) fail($sformatf("GAP_TIMEOUT %0d: no step window under unbroken reads", gaps[i]));
+      tb_trn_top.u_mc.stream_on = 0;
+      cycles(1500);
+    end
+    for (int c = 0; c < NUM_CH; c++) tb_trn_top.u_phy.set_dqsck_drift(c, 0, 0.0);
+    expect_errors('0, "read steps under unbroken reads");
+  endtask
+
+  // every wr_dq code of a set point, DMI included, through the code window
+  task automatic set_wr_dq(int s, logic [7:0] code);
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [63:0] w;
+      win_write(s, c, 0, CW_WR_DQ0, {8{code}});
+      win_write(s, c, 0, CW_WR_DQ1, {8{code}});
+      win_read(s, c, 0, CW_DMI_DQS, w);
+      w[31:16] = {2{code}};
+      win_write(s, c, 0, CW_DMI_DQS, w);
+    end
+  endtask
+
+  // Write codes of set point s at the ports after a round whose result may have been dropped: each lane's offset
+  // comes from D before the round or from the round's own measurement at set point 1, and no code may move
+  // further than OSC_THRESHOLD + 1 from its stored value, as nothing drifted.
+  task automatic check_no_move(int s, int d_before[NUM_CH][LANES], int m_round[NUM_CH][LANES], string what);
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [63:0] w;
+      tb_codes_t got;
+      got = port_codes(c, 0);
+      win_read(s, c, 0, CW_REF, w);
+      checks++;
+      for (int l = 0; l < LANES; l++) begin
+        int d0;
+        int off_before;
+        int off_round;
+        int code;
+        d0 = int'(w[16*l+:16]);
+        off_before = offset_of(code_scale(s), d_before[c][l], d0);
+        off_round = offset_of(code_scale(s), m_round[c][l], d0);
+        code = int'(got.wr_dq[l][0]);
+        if (code != 8'h80 + off_before && code != 8'h80 + off_round)
+          fail($sformatf("%s: sp%0d ch%0d lane %0d write code %0d, expected %0d (D %0d before the round) or %0d (M %0d of the round), d0 %0d",
+                         what, s, c, l, code, 8'h80 + off_before, d_before[c][l], 8'h80 + off_round, m_round[c][l], d0));
+        if (abs_int(code - 8'h80) > int'(cfg.osc_threshold) + 1)
+          fail($sformatf("%s: sp%0d ch%0d lane %0d write code %0d moved from %0d with no drift", what, s, c, l, code,
+                         8'h80));
+        for (int b = 1; b < LANE_BITS; b++)
+          if (got.wr_dq[l][b] !== got.wr_dq[l][0])
+            fail($sformatf("%s: sp%0d ch%0d lane %0d bit %0d write code %0d, bit 0 has %0d", what, s, c, l, b,
+                           got.wr_dq[l][b], got.wr_dq[l][0]));
+      end
+    end
+  endtask
+
+  // A round at set point 1 whose window ends a few cycles before the controller starts a change to set point
+  // 0, where OSC_RUN is run0. Set point 1 keeps its reset OSC_RUN, so the two OSC_PS differ.
+  task automatic test_osc_switch(int run0, int first, int last);
+    logic [31:0] st;
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    cfg.sp[0].osc_run = 16'(run0);
+    bring_up();
+    $display("OSC_RUN %0d and OSC_PS %0d at set point 0, %0d and %0d at set point 1", cfg.sp[0].osc_run,
+             cfg.sp[0].osc_ps, cfg.sp[1].osc_run, cfg.sp[1].osc_ps);
+    train_and_check(0, 6'h3f);
+    train_and_check(1, S_CBT);
+    switch_to(1);
+    train_and_check(1, 6'h3e);
+    switch_to(0);
+    cfg.osc_en = 1;
+    cfg.osc_threshold = 1;
+    cfg.osc_limit = 40;
+    program_tracking();
+    set_wr_dq(0, 8'h80);
+    set_wr_dq(1, 8'h80);
+    train_and_check(0, S_BASE);
+    switch_to(1);
+
+    // the round's last command is an MRR whose data has returned, so the switch need not wait for its gap
+    tb_trn_top.u_mc.upd_end_wait = '{0, 0, 0};
+    for (int d = first; d <= last; d++) begin
+      int d_before[NUM_CH][LANES];
+      int m_round[NUM_CH][LANES];
+      bit done;
+      train_and_check(1, S_BASE);
+      for (int c = 0; c < NUM_CH; c++)
+        for (int l = 0; l < LANES; l++) d_before[c][l] = ref_d[c][0][l];
+      irq_clear();
+      command(CMD_OSC_NOW);
+      wait (tb_trn_top.mc_phyupd_ack === 1'b1);
+      wait (tb_trn_top.mc_phyupd_req === 1'b0);
+      repeat (d) @(posedge tb_trn_top.clk);
+      tb_trn_top.u_mc.switch_to(0, done);
+      if (!done) fail($sformatf("switch %0d cycles after the round did not complete", d));
+      wait_idle(ST_FC_BUSY, 2000, "switch", 8);
+      note($sformatf("switch to set point 0 started %0d cycles after the round's window", d));
+      for (int c = 0; c < NUM_CH; c++)
+        for (int l = 0; l < LANES; l++)
+          m_round[c][l] = delay_of(int'(cfg.sp[1].osc_ps), int'(window_count[c][0][cfg.byte_mode ? l : 0]));
+      cycles(600);
+      check_no_move(0, d_before, m_round, $sformatf("switch %0d cycles after the round", d));
+      irq_status(st);
+      checks++;
+      if (st[NUM_ERR-1:0] !== '0) fail($sformatf("switch %0d cycles after the round: error bits %b", d, st[NUM_ERR-1:0]));
+      switch_to(1);
+      cycles(600);
+      check_no_move(1, d_before, m_round, $sformatf("back at set point 1 after switch %0d", d));
+    end
+    expect_errors('0, "rounds met by a switch");
+  endtask

@@ -1856,6 +1856,10 @@
       "clamp": test_clamp();
       "track_accuracy": test_track_accuracy();
       "withdraw_traffic": test_withdraw_traffic(8, 55);
+      "gap_writes": test_gap_writes(8, 90);
+      "gap_reads": test_gap_reads('{8, 24, 41, 64, 90});
+      "osc_switch": test_osc_switch(533, 0, 12);
+      "osc_switch_far": test_osc_switch(800, 0, 12);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
