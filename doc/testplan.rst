@@ -339,6 +339,12 @@ Test                                         Content
 ``trn_gap_reads``                            a read every third cycle with tDQSCK drifting one way, for
                                              ``GAP_TIMEOUT`` 8, 24, 41, 64 and 90: the read DQS and gate codes
                                              follow the model within three codes under the reads
+``trn_osc_switch``, ``trn_osc_switch_far``   with no drift and every wr_dq code at 0x80, a round at set point 1
+                                             followed 0 to 12 cycles after its window by a change to set point
+                                             0, whose ``OSC_RUN`` is 533 (800 in the second row) against 256:
+                                             each lane's code at the ports of both set points is 0x80 plus the
+                                             offset of D before the round or of the round's own measurement,
+                                             and no OSC_LIMIT is raised
 ``trn_sr_step``                              a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
                                              with the codes after the confirming round and writes throughout (T7)
 ``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
