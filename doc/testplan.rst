@@ -280,6 +280,10 @@ Test                                         Content
 ``trn_err_deadline``                         a training window cut by its deadline, drained and released, with
                                              nothing written by the cut step
 ``trn_err_trk_deadline``                     a tracking window cut by its deadline, which writes no result
+``trn_cbt_cut``                              CBT of the active set point and of set point 1, with and without a
+                                             Vref sweep, cut at the first and the twelfth CS point by ABORT and
+                                             in the CS sweep by a deadline programmed before the start: every
+                                             stored code of the rank unchanged, word 7 included
 ``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
                                              boundary with no error
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on

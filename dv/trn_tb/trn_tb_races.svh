@@ -396,3 +396,142 @@
     end
     expect_errors('0, "rounds met by a switch");
   endtask
+
+  // CBT patterns at the ports of channel 0, with the cycle of the first one past the CA sweep
+  bit     cbt_watch = 0;
+  int     cbt_patterns = 0;
+  int     cbt_ca_patterns = 0;
+  longint cbt_cs_first_at = -1;
+
+  always @(posedge tb_trn_top.clk) begin
+    if (cbt_watch && tb_trn_top.phy_cmd_valid[0] && tb_trn_top.phy_prim[0] == PRIM_CBT_PAT) begin
+      cbt_patterns++;
+      if (cbt_patterns == cbt_ca_patterns + 1) cbt_cs_first_at = tb_trn_top.u_mc.edge_n;
+    end
+  end
+
+  function automatic int sweep_points(tb_sweep_t s, bit with_vref);
+    int codes[$];
+    int vrefs[$];
+    sweep_codes(s, codes);
+    sweep_vrefs(s, vrefs);
+    return codes.size() * ((with_vref && s.vref_en) ? vrefs.size() : 1) * ((s.repeats == 0) ? 1 : int'(s.repeats));
+  endfunction
+
+  task automatic dram_again();
+    tb_trn_top.dram_reset_n = 0;
+    cycles(20);
+    tb_trn_top.dram_reset_n = 1;
+    cycles(20);
+    tb_trn_top.u_mc.zq_init();
+  endtask
+
+  // one CBT start of set point s cut in its CS sweep, by ABORT after `after` CS patterns or by the deadline
+  task automatic cbt_cut(int s, bit by_abort, int after, longint deadline, logic [NUM_ERR-1:0] eye, string what);
+    logic [31:0] st;
+    logic [NUM_ERR-1:0] want;
+    int cs_total;
+    cs_total = sweep_points(cfg.sweep[STEP_CBT], 0);
+
+    // move the stored CA, CS and VrefCA off the values the sweeps find, still inside the eyes
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [63:0] w;
+      win_read(s, c, 0, CW_CA, w);
+      w[7:0] = 8'(sat_code(int'(trained[s][c][0].ca) + 6));
+      w[15:8] = 8'(sat_code(int'(trained[s][c][0].cs) - 6));
+      w[23:16] = 8'h4d;
+      win_write(s, c, 0, CW_CA, w);
+    end
+    snapshot(s);
+    irq_clear();
+    cfg.steps = S_CBT;
+    cfg.target_sp = SP_W'(s);
+    cfg.start_ranks = 2'b01;
+    cfg.start_chs = 2'b11;
+    reg_write(R_TRAIN, train_word(cfg));
+    if (!by_abort) reg_write(R_TRN_DEADLINE, 32'(deadline));
+    cbt_patterns = 0;
+    cbt_cs_first_at = -1;
+    pll_moves_expected = 1;
+    command(CMD_START);
+    if (by_abort) begin
+      while (cbt_patterns < cbt_ca_patterns + after) @(posedge tb_trn_top.clk);
+      command(CMD_ABORT);
+    end
+    wait_idle(ST_BUSY, 400000, what, 64);
+    pll_moves_expected = 0;
+    if (!by_abort) reg_write(R_TRN_DEADLINE, cfg.trn_deadline);
+    note($sformatf("%s: %0d CA and %0d CS patterns of %0d", what, cbt_ca_patterns,
+                   cbt_patterns - cbt_ca_patterns, cs_total));
+    checks++;
+    if (cbt_patterns <= cbt_ca_patterns || cbt_patterns >= cbt_ca_patterns + cs_total)
+      fail($sformatf("%s: the start was not cut in its CS sweep (%0d patterns)", what, cbt_patterns));
+    if (tb_trn_top.model_sp !== 2'(tb_trn_top.u_mc.sp))
+      fail($sformatf("%s: the pll runs at set point %0d", what, tb_trn_top.model_sp));
+
+    // a CA eye that the whole start found too narrow may or may not be reported by the cut one
+    irq_status(st);
+    want = by_abort ? '0 : err_bit(ERR_DEADLINE);
+    if ((st[NUM_ERR-1:0] & ~eye) !== want || !st[IRQ_EV0+EV_DONE])
+      fail($sformatf("%s: IRQ_STATUS %h, expected DONE%s", what, st, by_abort ? " alone" : " and DEADLINE"));
+    for (int c = 0; c < NUM_CH; c++) begin
+      tb_codes_t got;
+      read_rank(s, c, 0, got);
+      checks++;
+      if (got !== prior[c][0]) begin
+        fail($sformatf("%s: sp%0d ch%0d stored codes changed by the cut step (word 7 %h, was %h)", what, s, c,
+                       pack_words(got)[CW_CA], pack_words(prior[c][0])[CW_CA]));
+        show_codes("seen", got);
+        show_codes("before", prior[c][0]);
+      end
+      if (s == tb_trn_top.u_mc.sp) check_tracked(s, c, 0, prior[c][0], what);
+    end
+
+    // the cut may leave the dram in command-bus training
+    dram_again();
+  endtask
+
+  // CBT of the active and of another set point, with and without a Vref sweep, cut in the CS sweep by ABORT and
+  // by a deadline programmed before the start
+  task automatic test_cbt_cut();
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    cbt_watch = 1;
+    for (int s = 0; s < 2; s++) begin
+      for (int v = 1; v >= 0; v--) begin
+        longint window_to_cs;
+        int point;
+        string what;
+        logic [31:0] st;
+        logic [NUM_ERR-1:0] eye;
+        cfg.sweep[STEP_CBT] = '{code_start: 60, code_end: 200, code_step: 1,
+                                vref_en: 1'(v), vref_start: 30, vref_end: 90, vref_step: 30, repeats: 1, min_width: 8,
+                                edge_zeros: 4, edge_offset: 0};
+        for (int w = 0; w < 3; w++)
+          reg_write(R_SWEEP + 12'(16 * STEP_CBT + 4 * w), sweep_words(cfg.sweep[STEP_CBT])[w]);
+        cbt_ca_patterns = sweep_points(cfg.sweep[STEP_CBT], 1);
+
+        // A whole start gives the time from the acknowledge to the CS sweep. Its codes are not checked, because
+        // the dram resets between the cuts leave VrefCA where the reference does not follow it.
+        cbt_patterns = 0;
+        irq_clear();
+        train(s, S_CBT, 2'b01);
+        for (int c = 0; c < NUM_CH; c++) read_rank(s, c, 0, trained[s][c][0]);
+        irq_status(st);
+        eye = st[NUM_ERR-1:0] & err_bit(ERR_EYE);
+        window_to_cs = cbt_cs_first_at - tb_trn_top.u_mc.last_ack_rise;
+        point = int'(cfg.sp[s].t_cbt);
+        $display("CBT of set point %0d, vref sweep %0d: CS sweep from %0d cycles after the acknowledge", s, v,
+                 window_to_cs);
+
+        what = $sformatf("CBT of sp%0d, vref sweep %0d", s, v);
+        cbt_cut(s, 1, 1, 0, eye, {what, ", ABORT at the first CS point"});
+        cbt_cut(s, 1, 12, 0, eye, {what, ", ABORT at the 12th CS point"});
+        cbt_cut(s, 0, 0, window_to_cs + 10 * point, eye, {what, ", deadline in the CS sweep"});
+      end
+    end
+    cbt_watch = 0;
+    train_and_check(0, 6'h3f);
+  endtask

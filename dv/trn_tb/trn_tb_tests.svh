@@ -1860,6 +1860,7 @@
       "gap_reads": test_gap_reads('{8, 24, 41, 64, 90});
       "osc_switch": test_osc_switch(533, 0, 12);
       "osc_switch_far": test_osc_switch(800, 0, 12);
+      "cbt_cut": test_cbt_cut();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
