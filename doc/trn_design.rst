@@ -135,7 +135,7 @@ and comparators are idle, drops ``take``, waits for the owner to return and drop
 deadline counter is loaded with ``TRN_DEADLINE`` or ``TRK_DEADLINE`` while the request waits and counts from the
 acknowledge. At the deadline the window is cut, which stops the runner, and then drains as above. A falling
 acknowledge is taken as a withdrawal in the same cycle. ``take`` follows the acknowledge combinationally, so the
-owner returns at the next edge.
+owner returns at the next edge, and the engines are halted in that cycle (``halt`` of ``fly_trn_op_if``).
 
 Sequencer
 ---------
@@ -180,7 +180,7 @@ latencies of the target.
 
 A cut (deadline, withdrawal or abort) or a comparator timeout stops the task wherever it is. The sweep and the
 oscillator round are stopped, operations not yet taken by the engines are dropped, and an operation already
-taken runs to its end. A PLL handshake in progress is finished, because it cannot be withdrawn, and a
+taken runs to its end, except at a withdrawal, which ends it at once. A PLL handshake in progress is finished, because it cannot be withdrawn, and a
 command-bus training that has moved the PLL moves it home before the task reports its end.
 
 Sweeps
@@ -237,6 +237,11 @@ back when its pair would share a cycle with, or overtake, a pair already in the 
 after a change of set point. The LFSR of the write data restarts from ``LFSR_SEED`` at each operation and gives
 five 32-bit words per write cycle. Each command that returns data or a sample pushes an expectation to the
 comparator with its kind, rank, mode register or CBT pattern, and first and last marks of the point.
+
+A halt ends the operation in the cycle it is seen, and no command or expectation follows. The enables of the
+commands already issued stay in the delay lines, so their data returns and drains through the comparator. A
+point cut short pushed no last mark, so it reports no result, and the first mark of the next point clears the
+comparator's tallies.
 
 Comparators
 -----------

@@ -256,9 +256,11 @@ Withdrawn acknowledge
 ~~~~~~~~~~~~~~~~~~~~~
 
 If ``mc_phyupd_ack`` falls while ``mc_phyupd_req`` is high (the controller's script timed out, or the
-controller was reset), the unit issues no command from the next cycle on and gives the bus back at once. The
+controller was reset), the unit issues no command from the next cycle on, even inside a point that a command
+engine has taken, and gives the bus back at once. The
 command group belongs to the controller again by the second cycle after the first cycle in which the
-acknowledge is low. The unit's read data that is still due is taken by the unit and never passed to the
+acknowledge is low. Only the read and write enables of the unit's commands issued up to that first cycle follow,
+at their latencies. The unit's read data that is still due is taken by the unit and never passed to the
 controller, and its write data that is already due is still driven. The sweep codes leave the code outputs
 with the bus, because the controller may send traffic to the rank under training at once. The unit's own reads
 still in flight can therefore see their codes change, which does no harm because their results are dropped.

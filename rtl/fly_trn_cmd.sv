@@ -58,6 +58,7 @@ module fly_trn_cmd
   logic     [      SP_W-1:0]             op_sp;
   logic     [  REPEAT_W-1:0]             op_repeats;
   logic                                  accept;
+  logic                                  halt;
   logic                                  running;
   logic                                  wr_pending;
 
@@ -94,6 +95,7 @@ module fly_trn_cmd
   // sp 3 is no set point and takes the timing of sp 0
   assign op_sp    = (op.sp < SP_W'(NUM_SP)) ? op.sp : '0;
   assign op.done  = done_q;
+  assign halt     = op.halt;
 
   // a point of zero repeats runs one transfer
   always_comb begin
@@ -279,7 +281,8 @@ module fly_trn_cmd
   assign gap_ok = gap_q <= GAP_W'(1);
   // a pair of enables at another set point's latency can still be due, so a transfer waits
   // rather than share an enable cycle with it
-  assign issue = running && gap_ok && !nxt_none && !(nxt_exp && exp.full) && !(nxt_rd && rd_clash);
+  assign issue = running && gap_ok && !nxt_none && !(nxt_exp && exp.full) && !(nxt_rd && rd_clash)
+      && !halt;
 
   // sequencing
   always_ff @(posedge clk) begin
@@ -302,7 +305,10 @@ module fly_trn_cmd
         context_q <= port_context;
       end
 
-      if (running) begin
+      // a withdrawal ends the op at once, and the drain keeps the gap of its last command
+      if (running && halt) begin
+        state_q <= ST_DRAIN;
+      end else if (running) begin
         state_q    <= ST_ISSUE;
         left_q     <= current_left;
         first_q    <= current_first;

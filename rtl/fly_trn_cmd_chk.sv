@@ -14,6 +14,7 @@ module fly_trn_cmd_chk
   input logic    [     SP_W-1:0] op_sp,
   input logic    [NUM_RANKS-1:0] op_cs,
   input logic                    op_done,
+  input logic                    op_halt,
   input logic                    cmd_valid,
   input cmd_e                    cmd,
   input prim_e                   prim,
@@ -38,6 +39,7 @@ module fly_trn_cmd_chk
   logic    [NUM_RANKS-1:0] cs_q;
   logic                    pushed_q;
   logic                    closed_q;
+  logic                    halted_q;
   logic                    full_q;
   logic    [  SINCE_W-1:0] since_q;
   logic    [    GAP_W-1:0] gap_q;
@@ -101,6 +103,7 @@ module fly_trn_cmd_chk
       cs_q      <= '0;
       pushed_q  <= 1'b0;
       closed_q  <= 1'b0;
+      halted_q  <= 1'b0;
       full_q    <= 1'b0;
       since_q   <= '1;
       gap_q     <= '0;
@@ -131,8 +134,12 @@ module fly_trn_cmd_chk
         cs_q      <= op_cs;
         pushed_q  <= 1'b0;
         closed_q  <= 1'b0;
+        halted_q  <= 1'b0;
       end else if (op_done) begin
         busy_q <= 1'b0;
+      end
+      if (op_halt) begin
+        halted_q <= 1'b1;
       end
       if (exp_valid) begin
         pushed_q <= 1'b1;
@@ -222,9 +229,13 @@ module fly_trn_cmd_chk
   a_exp_closed :
   assert property (exp_valid |-> !closed_q);
   a_done_last :
-  assert property (op_done |-> closed_q || !pushed_q);
+  assert property (op_done |-> closed_q || !pushed_q || halted_q);
   a_exp_room :
   assert property (exp_valid |-> !full_q);
+
+  // no command or expectation from the cycle after a halt until the next op
+  a_halt_quiet :
+  assert property (halted_q |-> !cmd_valid && !exp_valid);
 
   // simple ops push at most one expectation
   a_single :
@@ -242,6 +253,7 @@ bind fly_trn_cmd fly_trn_cmd_chk u_chk (
     .op_sp    (op.sp),
     .op_cs    (op.cs),
     .op_done  (op.done),
+    .op_halt  (op.halt),
     .cmd_valid(bus.cmd_valid),
     .cmd      (bus.cmd),
     .prim     (bus.prim),

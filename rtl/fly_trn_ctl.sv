@@ -50,6 +50,7 @@ module fly_trn_ctl
   logic            win_granted;
   logic            win_open;
   logic            win_cut;
+  logic            win_halt;
   logic            win_idle;
   logic            err_deadline;
   logic            err_withdraw;
@@ -109,6 +110,7 @@ module fly_trn_ctl
   logic [MA_W-1:0]                  op_ma;
   logic [NUM_CH-1:0][OP_W-1:0]      op_operand;
   prim_e                            op_prim;
+  logic                             op_halt;
   logic [NUM_CH-1:0]                op_ready;
   logic [NUM_CH-1:0]                op_done;
   logic [NUM_CH-1:0]                engine_idle;
@@ -154,6 +156,7 @@ module fly_trn_ctl
     assign op[c].ma      = op_ma;
     assign op[c].operand = op_operand[c];
     assign op[c].prim    = op_prim;
+    assign op[c].halt    = op_halt;
     assign op_ready[c]   = op[c].ready;
     assign op_done[c]    = op[c].done;
 
@@ -228,6 +231,7 @@ module fly_trn_ctl
     .granted      (win_granted),
     .open         (win_open),
     .cut          (win_cut),
+    .halt         (win_halt),
     .idle         (win_idle),
     .err_deadline (err_deadline),
     .err_withdraw (err_withdraw)
@@ -388,6 +392,7 @@ module fly_trn_ctl
     .rst_n      (rst_n),
     .allow      (win_open),
     .flush      (iss_flush),
+    .halt       (win_halt),
     .go         (iss_go),
     .mask       (iss_mask),
     .kind       (iss_kind),
@@ -409,6 +414,7 @@ module fly_trn_ctl
     .op_ma      (op_ma),
     .op_operand (op_operand),
     .op_prim    (op_prim),
+    .op_halt    (op_halt),
     .op_ready   (op_ready),
     .op_done    (op_done),
     .engine_idle(engine_idle)

@@ -28,6 +28,7 @@ module fly_trn_ctl_chk
   input logic [NUM_CH-1:0]                op_ready,
   input logic [NUM_CH-1:0]                op_done,
   input logic [NUM_CH-1:0]                op_waiting,
+  input logic                             op_halt,
   input op_e                              op_kind,
   input logic [SP_W-1:0]                  op_sp,
   input logic [NUM_CH-1:0][NUM_RANKS-1:0] op_cs,
@@ -108,6 +109,10 @@ module fly_trn_ctl_chk
     assert property (op_done[c] |-> op_waiting[c]);
   end
 
+  // the engines are halted only in the first cycle of a withdrawal
+  a_halt_withdrawn :
+  assert property (op_halt |-> !own_take && !(mc_phyupd_ack && mc_rst_n) && (op_valid == '0));
+
   // frequency change: complete is low only between start and completion
   a_complete_fall :
   assert property (past_valid && $fell(mc_init_complete) |-> $past(mc_init_start));
@@ -180,6 +185,7 @@ bind fly_trn_ctl fly_trn_ctl_chk u_chk (
     .op_ready        (op_ready),
     .op_done         (op_done),
     .op_waiting      (u_issue.waiting),
+    .op_halt         (op_halt),
     .op_kind         (op_kind),
     .op_sp           (op_sp),
     .op_cs           (op_cs),

@@ -5,9 +5,11 @@ module fly_trn_ctl_issue
   input  logic                              clk,
   input  logic                              rst_n,
 
-  // window open, and a cut that drops what has not been taken
+  // window open, a cut that drops what has not been taken, and a withdrawal that also ends
+  // what the engines run
   input  logic                              allow,
   input  logic                              flush,
+  input  logic                              halt,
 
   // one operation for the channels in mask
   input  logic                              go,
@@ -33,6 +35,7 @@ module fly_trn_ctl_issue
   output logic [MA_W-1:0]                   op_ma,
   output logic [NUM_CH-1:0][OP_W-1:0]       op_operand,
   output prim_e                             op_prim,
+  output logic                              op_halt,
   input  logic [NUM_CH-1:0]                 op_ready,
   input  logic [NUM_CH-1:0]                 op_done,
   output logic [NUM_CH-1:0]                 engine_idle
@@ -75,7 +78,7 @@ module fly_trn_ctl_issue
         out_q[c] <= out_q[c] + OUT_W'(accept[c]) - OUT_W'(op_done[c] && waiting[c]);
       end
 
-      if (flush) begin
+      if (flush || halt) begin
         pend_q   <= '0;
         active_q <= 1'b0;
       end else if (go) begin
@@ -105,6 +108,7 @@ module fly_trn_ctl_issue
     assign waiting[c] = (out_q[c] != '0);
   end
 
+  assign op_halt     = halt;
   assign busy        = active_q;
   assign accepted    = accept;
   assign taken       = taken_q;

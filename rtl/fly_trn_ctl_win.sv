@@ -23,6 +23,7 @@ module fly_trn_ctl_win
   output logic                      granted,
   output logic                      open,
   output logic                      cut,
+  output logic                      halt,
   output logic                      idle,
 
   output logic                      err_deadline,
@@ -168,6 +169,7 @@ module fly_trn_ctl_win
   assign granted       = held;
   assign open          = (state_q == W_OPEN) && ack_ok && own_owner && !cut_q && !expired_q;
   assign cut           = cut_q;
+  assign halt          = withdraw;
   assign idle          = (state_q == W_IDLE) && !cut_q;
 
 endmodule

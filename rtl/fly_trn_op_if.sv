@@ -14,6 +14,9 @@ interface fly_trn_op_if;
   prim_e                prim;
   logic                 done;
 
+  // the window was withdrawn: end the operation at once and cancel its enables still due
+  logic                 halt;
+
   modport ctl(
     output valid,
     output op,
@@ -23,6 +26,7 @@ interface fly_trn_op_if;
     output ma,
     output operand,
     output prim,
+    output halt,
     input  ready,
     input  done
   );
@@ -35,6 +39,7 @@ interface fly_trn_op_if;
     input  ma,
     input  operand,
     input  prim,
+    input  halt,
     output ready,
     output done
   );

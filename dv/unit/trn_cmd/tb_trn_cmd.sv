@@ -115,6 +115,9 @@ module tb_trn_cmd;
   int                              max_outstanding;
   int                              last_stream;
   int                              last_push_at;
+  bit                              halted;
+  int                              halts;
+  int                              cut_points;
 
   initial begin
     clk = 1'b0;
@@ -254,6 +257,18 @@ module tb_trn_cmd;
           wr_due.push_back(cycle + want.wrlat + 1);
         end
       end
+    end
+  end
+
+  // nothing new from the cycle after a halt until the next op is taken
+  always @(posedge clk) begin
+    if (rst_n && halted && (u_bus.cmd_valid || u_exp.valid)) begin
+      fail("command or expectation after the halt");
+    end
+    if (!rst_n || (u_op.valid && u_op.ready)) begin
+      halted <= 1'b0;
+    end else if (u_op.halt) begin
+      halted <= 1'b1;
     end
   end
 
@@ -668,6 +683,38 @@ module tb_trn_cmd;
     send_op(OP_POINT, step, sp, cs, '0, '0, PRIM_NONE, !wait_first);
   endtask
 
+  // a point halted some cycles after it was taken: the commands that issued keep their enables and
+  // data, the others never issue, and a point cut short reports no result
+  task automatic halt_point(step_e step, int sp, logic [NUM_RANKS-1:0] cs, int after);
+    int timeouts_before;
+    bit cut;
+    timeouts_before = timeouts_seen;
+    fork
+      op_point(step, sp, cs, 20);
+    join_none
+    @(posedge clk iff (u_op.valid && u_op.ready));
+    repeat (after) @(posedge clk);
+    @(negedge clk);
+    u_op.halt = 1'b1;
+    @(negedge clk);
+    u_op.halt = 1'b0;
+    @(posedge clk);
+    #1;
+    cut = cmd_q.size() != 0;
+    if (cut) begin
+      cut_points++;
+      cmd_q.delete();
+      plan_q.delete();
+      void'(result_q.pop_back());
+    end
+    halts++;
+    wait fork;
+    wait_idle();
+    // a write-eye point cut between its write and read fifo leaves data in the dram's fifo
+    dram_fifo.delete();
+    if (timeouts_seen != timeouts_before) fail("timeout after a halt");
+  endtask
+
   task automatic random_cfg(int sp_lat_lo, int sp_lat_hi, int gap_lo, int gap_hi);
     u_cfg.cfg = '0;
     u_cfg.cfg.timeout = 8'd200;
@@ -744,8 +791,12 @@ module tb_trn_cmd;
     sample_delay = 8;
     max_outstanding = 0;
     last_stream = S_NONE;
+    halted = 0;
+    halts = 0;
+    cut_points = 0;
     rst_n = 1'b0;
     u_op.valid = 1'b0;
+    u_op.halt = 1'b0;
     u_op.op = OP_MRW;
     u_op.step = STEP_CBT;
     u_op.sp = '0;
@@ -913,6 +964,19 @@ module tb_trn_cmd;
                    -1, 0, 0);
           run_points(step_e'($urandom_range(0, 4)), 3, 20);
         end
+      end
+      "trn_cmd_halt": begin
+        // halts from the op's first cycle to past its end, each followed by a clean point
+        random_cfg(2, 30, 0, 6);
+        for (int i = 0; i < 60; i++) begin
+          step_e step;
+          step = step_e'($urandom_range(0, 4));
+          u_cfg.cfg.sweep[step].repeats = REPEAT_W'($urandom_range(3, 8));
+          halt_point(step, $urandom_range(NUM_SP - 1), random_cs(), $urandom_range(0, 24));
+          run_points(step_e'($urandom_range(0, 4)), 1, 20);
+        end
+        $display("%0d halts, %0d of them cut a point", halts, cut_points);
+        if (cut_points < 30) fail($sformatf("only %0d of %0d halts cut a point", cut_points, halts));
       end
       "trn_cmd_random": begin
         random_cfg(0, 40, 0, 10);
