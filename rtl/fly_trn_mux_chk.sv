@@ -3,7 +3,8 @@ module fly_trn_mux_chk
   import fly_trn_pkg::*;
 #(
   parameter int QUEUE_DEPTH = 32,
-  parameter int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1)
+  parameter int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1),
+  parameter int OWED_W = LAT_W + 1
 ) (
   input logic                                 clk,
   input logic                                 rst_n,
@@ -39,6 +40,8 @@ module fly_trn_mux_chk
   input logic     [NUM_CH-1:0]                unit_beat,
   input logic     [NUM_CH-1:0][QUEUE_CNT_W-1:0] queue_count_q,
   input logic     [NUM_CH-1:0][QUEUE_CNT_W-1:0] unit_count_q,
+  input logic     [NUM_CH-1:0][OWED_W-1:0]    unit_rd_owed_q,
+  input logic     [NUM_CH-1:0][OWED_W-1:0]    unit_wr_owed_q,
   input logic     [NUM_CH-1:0]                rd_cmd,
   input logic     [NUM_CH-1:0]                rd_inflight,
   input logic     [NUM_CH-1:0]                wr_cmd,
@@ -121,6 +124,17 @@ module fly_trn_mux_chk
     a_unit_cmd :
     assert property (disable iff (!rst_n) !owner_q |-> !unit_cmd_valid[c])
     else $error("unit command on ch%0d while the controller owns the bus", c);
+
+    // the unit's enables only for its own commands that reached the phy
+    a_unit_rd_owed :
+    assert property (disable iff (!rst_n) unit_rddata_en[c]
+        |-> (unit_rd_owed_q[c] != '0) || (rd_cmd[c] && owner_q))
+    else $error("unit rddata_en on ch%0d with no read of the unit owed", c);
+
+    a_unit_wr_owed :
+    assert property (disable iff (!rst_n) unit_wrdata_en[c]
+        |-> (unit_wr_owed_q[c] != '0) || (wr_cmd[c] && owner_q))
+    else $error("unit write data on ch%0d with no write of the unit owed", c);
 
     // mission path
     a_path_unit :
@@ -240,6 +254,8 @@ bind fly_trn_mux fly_trn_mux_chk #(
   .unit_beat       (unit_beat),
   .queue_count_q   (queue_count_q),
   .unit_count_q    (unit_count_q),
+  .unit_rd_owed_q  (unit_rd_owed_q),
+  .unit_wr_owed_q  (unit_wr_owed_q),
   .rd_cmd          (rd_type),
   .rd_inflight     (mon.rd_inflight),
   .wr_cmd          (wr_type),
