@@ -332,7 +332,9 @@ D and the die's d0 go through ``fly_trn_offset`` with ``CODE_SCALE`` of the acti
 compared with the write offset in use. One that differs by the threshold or more becomes the die's pending write
 offset, and one within it drops a pending one, which is older. A BASE round writes M as d0 instead. A confirming
 round is requested when a round that made a candidate ends. The whole pipeline holds while a frequency change
-runs, and a result that meets a frequency change, a fill or the controller's reset on its way is dropped.
+runs. The divider takes ``OSC_PS`` from a register loaded when the round starts, because a change can load
+another set point while the dies wait. An offset result that meets a frequency change, a fill or the
+controller's reset on its way is dropped.
 
 The vote loops keep a signed saturating counter and a pending step for each channel, rank, lane and loop (read
 DQS and gate), 16 in all, and beside them the pending write offset of each of the eight dies. A crossing of the

@@ -633,8 +633,9 @@ lane of the round:
 
 * a count of 0 or 0xFFFF is discarded and raises OSC_COUNT;
 * the measured delay is M = (``OSC_PS`` x 8) / count, truncated and saturated to 0xFFFF, which is
-  R / (2 x count) in units of 1/16 ps with R = ``OSC_PS`` of the active set point. A sequential divider
-  that the dies share computes it, one die after another;
+  R / (2 x count) in units of 1/16 ps with R = ``OSC_PS`` of the set point at which the round ran, also
+  for a die whose division a frequency change has held. A sequential divider that the dies share computes
+  it, one die after another;
 * in the BASE step, D and d0 of the active set point become M, the write offset becomes 0 and a held
   candidate is dropped. The write of d0, which clears the write offset, waits for a write gap as a write
   offset does;

@@ -91,6 +91,7 @@ module fly_trn_track_osc
   logic                                     confirm_q;
   logic                                     err_count_q;
   logic                                     err_limit_q;
+  logic        [RUN_PS_W-1:0]               osc_ps_q;
 
   // drift state per die, with the candidate's flag as control state
   logic        [ENTRIES-1:0][     PS_W-1:0] delay_q;
@@ -276,6 +277,14 @@ module fly_trn_track_osc
     end
   end
 
+  // The run time is that of the set point the round ran at. A frequency change can load another set
+  // point while the arithmetic waits, so it is not read again when a die is divided.
+  always_ff @(posedge clk) begin
+    if (go) begin
+      osc_ps_q <= osc_ps;
+    end
+  end
+
   // MR18 gives the low byte of a count and MR19 the high byte, and an x16 die reports both lanes on byte 0
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -316,7 +325,7 @@ module fly_trn_track_osc
     .rst_n   (rst_n),
     .hold    (hold),
     .start   (div_start),
-    .dividend({osc_ps, 3'b000}),
+    .dividend({osc_ps_q, 3'b000}),
     .divisor (count_q[entry]),
     .busy    (div_busy),
     .done    (div_done),

@@ -450,6 +450,45 @@ task automatic test_fc_busy();
   if (u_drift_if.d[0][0][0] == delay[0][0][0]) fail("round did not resume");
 endtask
 
+// A round's arithmetic that meets a frequency change divides by the run time of the set point it ran at.
+// Set point 0 runs 533 cycles of 1875 ps and set point 1 has the default 960000 ps, with no drift.
+task automatic test_osc_fc_sp();
+  u_cfg_if.cfg.byte_mode    = 1'b0;
+  u_cfg_if.cfg.osc_limit    = DELTA_W'(40);
+  u_cfg_if.cfg.sp[0].osc_ps = RUN_PS_W'(999375);
+  u_cfg_if.cfg.sp[1].osc_ps = RUN_PS_W'(960000);
+  active_sp = SP_W'(1);
+  wait_cycles(2);
+  base_all(1708);
+  expect_equal("delay at set point 1", int'(u_drift_if.d[0][0][0]), 4496);
+
+  // changes to set point 0 and back, 0 to 7 cycles after the round's end, the last one withdrawn
+  for (int delay = 0; delay < 9; delay++) begin
+    round_start(ALL_RANKS, 1'b0);
+    round_reads(ALL_RANKS, 1'b0);
+    fork
+      round_finish(ALL_RANKS, 1'b0, 1'b0);
+      begin
+        wait_cycles(1 + (delay % 8));
+        u_trk_if.fc_busy = 1'b1;
+        wait_cycles(20);
+        if (delay < 8) active_sp = SP_W'(0);
+        wait_cycles(20);
+        u_trk_if.fc_busy = 1'b0;
+      end
+    join
+    drain($sformatf("change %0d cycles after the round", delay % 8));
+    expect_equal("delay after the change", int'(u_drift_if.d[1][1][1]), 4496);
+    u_trk_if.fc_busy = 1'b1;
+    wait_cycles(4);
+    active_sp = SP_W'(1);
+    wait_cycles(4);
+    u_trk_if.fc_busy = 1'b0;
+    wait_cycles(4);
+  end
+  expect_equal("offsets applied", offsets_applied, 0);
+endtask
+
 // a step of a code at its clamp is refused by the store, raises CLAMP, and moves no drift sum
 task automatic test_step_clamp();
   for (int r = 0; r < NUM_RANKS; r++) begin
@@ -1131,6 +1170,7 @@ task automatic run_test(input string name);
     "trk_wr_gap":        test_wr_gap();
     "trk_wr_window":     test_wr_window();
     "trk_fc_busy":       test_fc_busy();
+    "trk_osc_fc_sp":     test_osc_fc_sp();
     "trk_step_clamp":    test_step_clamp();
     "trk_moves":         test_moves();
     "trk_rank_reset":    test_rank_reset();
