@@ -382,15 +382,18 @@ Rows                                         Content
 ``trk_osc_*``, ``trk_div``                   the divider against a reference, measured delays, bad counts, the
                                              limit with candidates, confirmation and the first measurement,
                                              threshold, untracked dies, x16 and byte mode, two dies, base rounds,
-                                             clamping, aborts and steady drift
-``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, and pending work
-                                             dropped and the drift state held during a frequency change
+                                             clamping, aborts, steady drift, and a round whose arithmetic meets
+                                             a frequency change
+``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, an offset held off
+                                             the outputs by unbroken writes, and pending work dropped and the
+                                             drift state held during a frequency change
 ``trk_step_clamp``, ``trk_moves``,           refused steps at a clamp, drift sums from the store's moves, and the
 ``trk_rank_reset``                           rank state through a reset of the unit
 ``trk_sr_*``, ``trk_sp_change``              rank state and requests after an exit, and a change of set point
                                              under pending steps
-``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, cut and
-                                             withdrawn windows, votes during ownership
+``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, a step held off
+                                             the outputs by unbroken reads, cut and withdrawn windows, votes
+                                             during ownership
 ``trk_mc_reset``, ``trk_unit_reset``         resets of the controller and of the unit in mid-round and with
                                              steps pending
 ``trk_interval``, ``trk_requests``           the round interval and its restarts, requests merged into a round
@@ -457,7 +460,8 @@ window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err
                             the acknowledge                            ``trn_err_trk_deadline`` (``window of``
                                                                        lines)
 read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
-                            window requested                           ``trk_wr_gap``, ``trk_wr_window`` and
+                            window requested                           ``trk_step_held``, ``trk_wr_gap``,
+                                                                       ``trk_wr_window``, ``trk_wr_held`` and
                                                                        ``trn_read_windows``
 write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``
                             write-eye centre once a round's offsets    (exact against the reference), ``sys_*``
