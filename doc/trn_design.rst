@@ -340,8 +340,10 @@ The vote loops keep a signed saturating counter and a pending step for each chan
 DQS and gate), 16 in all, and beside them the pending write offset of each of the eight dies. A crossing of the
 threshold makes a step pending, and one in the other direction cancels it. The items are offered to the store
 round robin: a read step only while no read burst is in flight on its channel, a write offset or a BASE
-reference only while no write burst is. An item pending for ``GAP_TIMEOUT`` cycles raises the step-window
-request, and the step window applies every item pending at its start. Votes are counted only while the
+reference only while no write burst is. An item that the store has taken is marked as held until a cycle
+with no burst or command of its kind on its channel, because the store keeps the old tracked codes until then.
+An item pending or held for ``GAP_TIMEOUT`` cycles raises the step-window request, and the step window ends
+when every item pending or held at its start has reached the outputs. Votes are counted only while the
 controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
 loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
 old set point's codes.

@@ -50,6 +50,8 @@ module fly_trn_track_chk
   input logic [ ITEM_W-1:0]                    step_sel,
   input logic [  ITEMS-1:0]                    pending,
   input logic [  ITEMS-1:0]                    pending_next,
+  input logic [  ITEMS-1:0]                    held,
+  input logic [  ITEMS-1:0]                    item_hold,
   input logic [  ITEMS-1:0]                    step_due,
   input logic [  STEPS-1:0][       VOTE_W-1:0] vote,
   input logic [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age,
@@ -79,6 +81,8 @@ module fly_trn_track_chk
   logic               round_active_q;
   logic               flush_active_q;
   logic [   CH_W-1:0] step_ch_q;
+  logic [ ITEM_W-1:0] step_sel_q;
+  logic               item_taken_q;
   logic               step_gone_q;
   logic               owner_q;
   logic               due_q;
@@ -107,6 +111,8 @@ module fly_trn_track_chk
     round_active_q <= round_active;
     flush_active_q <= flush_active;
     step_ch_q      <= code_ch;
+    step_sel_q     <= step_sel;
+    item_taken_q   <= (step_write || offset_write) && code_ready && !step_clear;
     step_gone_q    <= !step_kept;
     owner_q        <= owner;
     due_q          <= |step_due;
@@ -194,6 +200,11 @@ module fly_trn_track_chk
   // a frequency change, a fill or a controller reset leaves nothing pending
   a_clear_pending :
   assert property (step_clear |=> pending == '0);
+  a_clear_held :
+  assert property (step_clear |=> held == '0);
+  // a taken step or offset waits until its channel is free of the bursts that hold its codes
+  a_held_taken :
+  assert property (item_taken_q |-> held[step_sel_q]);
 
   // the drift state holds through a frequency change, once moves already on their way have landed. It is
   // unknown until the first fill, so the comparison is a case equality.
@@ -214,6 +225,10 @@ module fly_trn_track_chk
   for (genvar s = 0; s < ITEMS; s++) begin : g_item
     a_age_max :
     assert property (age[s] == AGE_MAX |=> age[s] == AGE_MAX || age[s] == '0);
+    a_held_wait :
+    assert property (held[s] && item_hold[s] && !step_clear |=> held[s]);
+    a_held_age :
+    assert property (held[s] && item_hold[s] && !step_clear && age[s] != AGE_MAX |=> age[s] == $past(age[s]) + 1'b1);
   end
   a_timer_max :
   assert property (timer == TIMER_MAX |=> timer == TIMER_MAX || timer == '0);
@@ -257,6 +272,8 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .step_sel    (u_vote.sel),
   .pending     (u_vote.pending),
   .pending_next(u_vote.pending_next),
+  .held        (u_vote.held_q),
+  .item_hold   (u_vote.item_hold),
   .step_due    (u_vote.timed_out),
   .vote        (u_vote.vote_q),
   .age         (u_vote.age_q),

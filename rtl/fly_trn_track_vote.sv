@@ -26,7 +26,9 @@ module fly_trn_track_vote
   input logic [                         OFF_W-1:0] off_value,
 
   // reads and writes on the phy side, and the bus owner
+  input logic [NUM_CH-1:0] rd_cmd,
   input logic [NUM_CH-1:0] rd_inflight,
+  input logic [NUM_CH-1:0] wr_cmd,
   input logic [NUM_CH-1:0] wr_inflight,
   input logic              owner,
 
@@ -68,6 +70,8 @@ module fly_trn_track_vote
   logic  [  LOOPS-1:0][       VOTE_W-1:0] loop_threshold;
   logic  [ NUM_CH-1:0]                    rd_gap;
   logic  [ NUM_CH-1:0]                    wr_gap;
+  logic  [ NUM_CH-1:0]                    rd_hold;
+  logic  [ NUM_CH-1:0]                    wr_hold;
 
   // item s is a read step {ch, rank, lane, loop} below ENTRIES, and a die's write offset above
   logic  [  ITEMS-1:0][         CH_W-1:0] item_ch;
@@ -75,6 +79,11 @@ module fly_trn_track_vote
   logic  [  ITEMS-1:0][       LANE_W-1:0] item_lane;
   logic  [  ITEMS-1:0]                    pending;
   logic  [  ITEMS-1:0]                    pending_next;
+  logic  [  ITEMS-1:0]                    item_hold;
+  logic  [  ITEMS-1:0]                    held_q;
+  logic  [  ITEMS-1:0]                    held_next;
+  logic  [  ITEMS-1:0]                    waiting;
+  logic  [  ITEMS-1:0]                    waiting_next;
   logic  [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age_q;
   logic  [  ITEMS-1:0]                    candidate;
   logic  [  ITEMS-1:0]                    timed_out;
@@ -107,6 +116,10 @@ module fly_trn_track_vote
   assign rd_gap                    = ~rd_inflight;
   assign wr_gap                    = ~wr_inflight;
 
+  // the store holds its tracked codes under these, as seen in the cycle after it takes an item
+  assign rd_hold                   = rd_inflight | rd_cmd;
+  assign wr_hold                   = wr_inflight | wr_cmd;
+
   // read loops
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     localparam int C = e / (NUM_RANKS * LANES * LOOPS);
@@ -128,6 +141,7 @@ module fly_trn_track_vote
     assign item_ch[e]   = CH_W'(C);
     assign item_rank[e] = RANK_W'(R);
     assign item_lane[e] = LANE_W'(L);
+    assign item_hold[e] = rd_hold[C];
     assign entry_gate[e] = P == LOOP_GATE;
 
     // votes of the unit's own reads are not counted
@@ -189,6 +203,7 @@ module fly_trn_track_vote
     assign item_ch[S]   = CH_W'(C);
     assign item_rank[S] = RANK_W'(R);
     assign item_lane[S] = LANE_W'(L);
+    assign item_hold[S] = wr_hold[C];
 
     assign hit = off_valid && off_die == $bits(off_die)'(d);
     assign set = hit && off_keep;
@@ -212,17 +227,35 @@ module fly_trn_track_vote
     assign candidate[S] = pending[S] && wr_gap[C];
   end
 
-  // time waited for a gap
+  // An item that the store has taken still waits until a cycle without a burst or command of its kind
+  // on its channel, because the store holds the tracked codes until then. Unbroken bursts after the gap
+  // that took it would otherwise keep it off the outputs with nothing left to ask for a window.
+  for (genvar s = 0; s < ITEMS; s++) begin : g_held
+    assign held_next[s]    = taken[s] || (held_q[s] && item_hold[s]);
+    assign waiting[s]      = pending[s] || held_q[s];
+    assign waiting_next[s] = pending_next[s] || held_next[s];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        held_q[s] <= 1'b0;
+      end else begin
+        held_q[s] <= held_next[s];
+      end
+    end
+  end
+
+  // time waited for the outputs, from the cycle the item became pending
   for (genvar s = 0; s < ITEMS; s++) begin : g_age
     always_ff @(posedge clk) begin
-      if (!rst_n || clear || !pending_next[s] || !pending[s] || taken[s]) begin
+      if (!rst_n || clear || !waiting_next[s] || !waiting[s]) begin
         age_q[s] <= '0;
       end else if (age_q[s] != AGE_MAX) begin
         age_q[s] <= age_q[s] + 1'b1;
       end
     end
 
-    assign timed_out[s] = pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
+    assign timed_out[s] = (pending[s] || (held_q[s] && item_hold[s])) && gap_timeout != '0
+        && age_q[s] >= gap_timeout;
     assign taken[s]     = step_valid && step_ready && sel == ITEM_W'(s);
   end
 
@@ -263,7 +296,7 @@ module fly_trn_track_vote
     end
   end
 
-  // step window. Everything pending at go is applied before done. A window that is cut ends when the
+  // step window. Everything waiting at go is on the outputs before done. A window that is cut ends when the
   // owner returns to the controller, with no done, because the sequencer no longer waits for it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,9 +308,9 @@ module fly_trn_track_vote
       if (!owner) begin
         flush_q <= '0;
       end else if (go) begin
-        flush_q <= pending;
+        flush_q <= waiting;
       end else begin
-        flush_q <= flush_q & pending_next & {ITEMS{!clear}};
+        flush_q <= flush_q & waiting_next & {ITEMS{!clear}};
       end
       if (!owner) begin
         flush_active_q <= 1'b0;

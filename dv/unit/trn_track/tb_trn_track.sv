@@ -120,13 +120,15 @@ module tb_trn_track;
   int                                                     vote_pct;
   int                                                     late_pct;
   bit                                                     votes_on;
+  logic        [NUM_CH-1:0][    LANES-1:0]                vote_lanes;
+  int                                                     vote_rank_only;
 
   always @(negedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      vote_rank[c] = RANK_W'($urandom_range(NUM_RANKS - 1));
+      vote_rank[c] = RANK_W'(vote_rank_only >= 0 ? vote_rank_only : $urandom_range(NUM_RANKS - 1));
       for (int l = 0; l < LANES; l++) begin
-        pd_valid[c][l]   = votes_on && $urandom_range(99) < vote_pct;
-        gate_valid[c][l] = votes_on && $urandom_range(99) < vote_pct;
+        pd_valid[c][l]   = votes_on && vote_lanes[c][l] && $urandom_range(99) < vote_pct;
+        gate_valid[c][l] = votes_on && vote_lanes[c][l] && $urandom_range(99) < vote_pct;
         pd_late[c][l]    = $urandom_range(99) < late_pct;
         gate_late[c][l]  = $urandom_range(99) < (100 - late_pct);
       end
@@ -330,6 +332,20 @@ module tb_trn_track;
     assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> read_codes == read_codes_q);
     a_write_code_still :
     assert property (@(posedge clk) disable iff (!rst_n) wr_busy_q |-> write_codes == write_codes_q);
+  end
+
+  // traffic that resumes in the cycle after the store takes a step or an offset, with no more votes
+  bit                                                     resume_reads;
+  bit                                                     resume_writes;
+
+  always @(posedge clk) begin
+    if (u_code_if.valid && ready) begin
+      if (resume_reads && u_code_if.field inside {F_RD_OFF, F_GATE_OFF}) begin
+        busy_hold = 100000;
+        votes_on  = 1'b0;
+      end
+      if (resume_writes && u_code_if.field == F_WR_OFF) wr_hold = 100000;
+    end
   end
 
   // tracker results as seen on the status

@@ -9,10 +9,12 @@ int                                       ref_vote      [NUM_CH][NUM_RANKS][LANE
 int                                       ref_pend      [NUM_CH][NUM_RANKS][LANES][LOOPS];
 int                                       ref_age       [NUM_CH][NUM_RANKS][LANES][LOOPS];
 bit                                       ref_flush     [NUM_CH][NUM_RANKS][LANES][LOOPS];
+bit                                       ref_held      [NUM_CH][NUM_RANKS][LANES][LOOPS];
 bit                                       ref_wpend     [NUM_CH][NUM_RANKS][LANES];
 int                                       ref_wval      [NUM_CH][NUM_RANKS][LANES];
 int                                       ref_wage      [NUM_CH][NUM_RANKS][LANES];
 bit                                       ref_wflush    [NUM_CH][NUM_RANKS][LANES];
+bit                                       ref_wheld     [NUM_CH][NUM_RANKS][LANES];
 int                                       ref_off_wr    [NUM_CH][NUM_RANKS][LANES];
 int                                       ref_off_rd    [NUM_CH][NUM_RANKS][LANES];
 int                                       ref_off_gate  [NUM_CH][NUM_RANKS][LANES];
@@ -80,17 +82,38 @@ function automatic int measured_delay(input int count);
   return quotient > 65535 ? 65535 : int'(quotient);
 endfunction
 
+// the store holds a channel's tracked read codes under a read burst or command, and its write dq codes
+// under a write burst or command
+function automatic bit rd_held(input int c);
+  return u_mon_if.rd_inflight[c] || u_mon_if.rd_cmd[c];
+endfunction
+
+function automatic bit wr_held(input int c);
+  return u_mon_if.wr_inflight[c] || u_mon_if.wr_cmd[c];
+endfunction
+
+// a step or offset is overdue while it is pending, or taken and still held off the outputs
 function automatic bit ref_timed_out();
   int gap_timeout;
   gap_timeout = int'(u_cfg_if.cfg.gap_timeout);
   if (gap_timeout == 0) return 1'b0;
   foreach (ref_pend[c, r, l, p]) begin
-    if (ref_pend[c][r][l][p] != 0 && ref_age[c][r][l][p] >= gap_timeout) return 1'b1;
+    if ((ref_pend[c][r][l][p] != 0 || (ref_held[c][r][l][p] && rd_held(c))) && ref_age[c][r][l][p] >= gap_timeout) begin
+      return 1'b1;
+    end
   end
   foreach (ref_wpend[c, r, l]) begin
-    if (ref_wpend[c][r][l] && ref_wage[c][r][l] >= gap_timeout) return 1'b1;
+    if ((ref_wpend[c][r][l] || (ref_wheld[c][r][l] && wr_held(c))) && ref_wage[c][r][l] >= gap_timeout) return 1'b1;
   end
   return 1'b0;
+endfunction
+
+function automatic int held_items();
+  int count;
+  count = 0;
+  foreach (ref_held[c, r, l, p]) if (ref_held[c][r][l][p]) count++;
+  foreach (ref_wheld[c, r, l]) if (ref_wheld[c][r][l]) count++;
+  return count;
 endfunction
 
 function automatic int pending_steps();
@@ -118,6 +141,8 @@ endfunction
 always @(posedge clk) begin : ref_loops
   bit taken        [NUM_CH][NUM_RANKS][LANES][LOOPS];
   bit wr_taken     [NUM_CH][NUM_RANKS][LANES];
+  bit waiting;
+  bit held;
   bit clamp;
   bit timed_out;
   bit sp_changed;
@@ -261,11 +286,15 @@ always @(posedge clk) begin : ref_loops
   foreach (ref_vote[c2, r2, l2, p2]) begin
     enabled   = p2 == 1 ? u_cfg_if.cfg.gate_en : u_cfg_if.cfg.rd_en;
     threshold = p2 == 1 ? int'(u_cfg_if.cfg.gate_threshold) : int'(u_cfg_if.cfg.vote_threshold);
+    waiting = ref_pend[c2][r2][l2][p2] != 0 || ref_held[c2][r2][l2][p2];
+    held    = !clear && (taken[c2][r2][l2][p2] || (ref_held[c2][r2][l2][p2] && rd_held(c2)));
+    ref_held[c2][r2][l2][p2] = held;
     if (clear || !enabled) begin
-      ref_vote[c2][r2][l2][p2]  = 0;
-      ref_pend[c2][r2][l2][p2]  = 0;
-      ref_age[c2][r2][l2][p2]   = 0;
-      ref_flush[c2][r2][l2][p2] = 1'b0;
+      ref_vote[c2][r2][l2][p2] = 0;
+      ref_pend[c2][r2][l2][p2] = 0;
+      if (!waiting || !held) ref_age[c2][r2][l2][p2] = 0;
+      else if (ref_age[c2][r2][l2][p2] < 65535) ref_age[c2][r2][l2][p2]++;
+      if (!held || !u_mon_if.owner) ref_flush[c2][r2][l2][p2] = 1'b0;
       continue;
     end
     kept = taken[c2][r2][l2][p2] ? 0 : ref_pend[c2][r2][l2][p2];
@@ -285,9 +314,9 @@ always @(posedge clk) begin : ref_loops
         ref_vote[c2][r2][l2][p2] = vote;
       end
     end
-    if (ref_pend[c2][r2][l2][p2] == 0 || kept == 0) ref_age[c2][r2][l2][p2] = 0;
+    if (!waiting || (ref_pend[c2][r2][l2][p2] == 0 && !held)) ref_age[c2][r2][l2][p2] = 0;
     else if (ref_age[c2][r2][l2][p2] < 65535) ref_age[c2][r2][l2][p2]++;
-    if (ref_pend[c2][r2][l2][p2] == 0 || !u_mon_if.owner) ref_flush[c2][r2][l2][p2] = 1'b0;
+    if ((ref_pend[c2][r2][l2][p2] == 0 && !held) || !u_mon_if.owner) ref_flush[c2][r2][l2][p2] = 1'b0;
   end
 
   // pending write offsets: the round's result for a die arrives when the tracker has computed it
@@ -307,22 +336,24 @@ always @(posedge clk) begin : ref_loops
     end
     if (clear) begin
       ref_wpend[c2][r2][l2]  = 1'b0;
+      ref_wheld[c2][r2][l2]  = 1'b0;
       ref_wage[c2][r2][l2]   = 0;
       ref_wflush[c2][r2][l2] = 1'b0;
       continue;
     end
+    waiting = ref_wpend[c2][r2][l2] || ref_wheld[c2][r2][l2];
+    held    = wr_taken[c2][r2][l2] || (ref_wheld[c2][r2][l2] && wr_held(c2));
+    ref_wheld[c2][r2][l2] = held;
     kept = !wr_taken[c2][r2][l2] && ref_wpend[c2][r2][l2];
     if (set) begin
-      ref_wval[c2][r2][l2] = int'($signed(u_dut.off_value));
-      if (!kept) ref_wage[c2][r2][l2] = 0;
-      else if (ref_wage[c2][r2][l2] < 65535) ref_wage[c2][r2][l2]++;
+      ref_wval[c2][r2][l2]  = int'($signed(u_dut.off_value));
       ref_wpend[c2][r2][l2] = 1'b1;
     end else begin
       ref_wpend[c2][r2][l2] = kept && !hit;
-      if (!ref_wpend[c2][r2][l2] || !kept) ref_wage[c2][r2][l2] = 0;
-      else if (ref_wage[c2][r2][l2] < 65535) ref_wage[c2][r2][l2]++;
     end
-    if (!ref_wpend[c2][r2][l2] || !u_mon_if.owner) ref_wflush[c2][r2][l2] = 1'b0;
+    if (!waiting || (!ref_wpend[c2][r2][l2] && !held)) ref_wage[c2][r2][l2] = 0;
+    else if (ref_wage[c2][r2][l2] < 65535) ref_wage[c2][r2][l2]++;
+    if ((!ref_wpend[c2][r2][l2] && !held) || !u_mon_if.owner) ref_wflush[c2][r2][l2] = 1'b0;
   end
 
   // a fill clears the drift state and the offsets
@@ -358,10 +389,10 @@ task automatic ref_fill();
   end
 endtask
 
-// everything pending at go is applied before done
+// everything pending or held at go is on the outputs before done
 task automatic ref_flush_start();
-  foreach (ref_flush[c, r, l, p]) ref_flush[c][r][l][p] = ref_pend[c][r][l][p] != 0;
-  foreach (ref_wflush[c, r, l]) ref_wflush[c][r][l] = ref_wpend[c][r][l];
+  foreach (ref_flush[c, r, l, p]) ref_flush[c][r][l][p] = ref_pend[c][r][l][p] != 0 || ref_held[c][r][l][p];
+  foreach (ref_wflush[c, r, l]) ref_wflush[c][r][l] = ref_wpend[c][r][l] || ref_wheld[c][r][l];
 endtask
 
 function automatic int flush_left();

@@ -758,6 +758,68 @@ task automatic test_step_window();
   drain("step window");
 endtask
 
+// waits for the step window that an item held off the outputs asks for, and runs it
+task automatic held_item_window(input string what);
+  int waited;
+  waited = 0;
+  while (!u_trk_if.rd_req && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!u_trk_if.rd_req) fail($sformatf("no step window for a %s held off the outputs", what));
+  else run_window();
+endtask
+
+// A write offset taken in the last gap before unbroken writes reaches the outputs through a step window.
+task automatic test_wr_held();
+  int code;
+  u_cfg_if.cfg.gap_timeout = GAP_TIMEOUT_W'(40);
+  ready_pct = 100;
+  base_all(1000);
+  all_counts(1000);
+  die_count[1][0][1] = 960;
+  resume_writes = 1'b1;
+  run_round(ALL_RANKS, 1'b0);
+  expect_equal("offsets applied", offsets_applied, 1);
+  if (wr_hold == 0) fail("writes did not resume");
+  held_item_window("write offset");
+  wait_cycles(2);
+  for (int b = 0; b < LANE_BITS; b++) begin
+    code = clamp_code(int'(ref_q[1][0].wr_dq[1][b]) + ref_off_wr[1][0][1]);
+    expect_equal($sformatf("wr_dq code of bit %0d", b), int'(tracked[1][0].wr_dq[1][b]), code);
+  end
+  resume_writes = 1'b0;
+  drain("write offset held");
+endtask
+
+// A read step taken in the last gap before unbroken reads reaches the outputs through a step window.
+task automatic test_rd_held();
+  int waited;
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gap_timeout    = GAP_TIMEOUT_W'(40);
+  ready_pct      = 100;
+  late_pct       = 100;
+  vote_lanes     = '0;
+  vote_lanes[0][1] = 1'b1;
+  vote_rank_only = 1;
+  resume_reads   = 1'b1;
+  votes_on       = 1'b1;
+  waited = 0;
+  while (steps_applied == 0 && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  expect_equal("steps applied", steps_applied, 1);
+  if (busy_hold == 0) fail("reads did not resume");
+  held_item_window("read step");
+  wait_cycles(2);
+  expect_equal("rd_dqs code", int'(tracked[0][1].rd_dqs[1]),
+               clamp_code(int'(ref_q[0][1].rd_dqs[1]) + ref_off_rd[0][1][1]));
+  resume_reads = 1'b0;
+  drain("read step held");
+endtask
+
 // steps made overdue by reads with no gap
 task automatic overdue_steps();
   int waited;
@@ -1169,6 +1231,7 @@ task automatic run_test(input string name);
     "trk_div":           test_div();
     "trk_wr_gap":        test_wr_gap();
     "trk_wr_window":     test_wr_window();
+    "trk_wr_held":       test_wr_held();
     "trk_fc_busy":       test_fc_busy();
     "trk_osc_fc_sp":     test_osc_fc_sp();
     "trk_step_clamp":    test_step_clamp();
@@ -1181,6 +1244,7 @@ task automatic run_test(input string name);
     "trk_sp_change":     test_sp_change();
     "trk_step_gap":      test_step_gap();
     "trk_step_window":   test_step_window();
+    "trk_step_held":     test_rd_held();
     "trk_step_cut":      test_step_cut();
     "trk_step_withdraw": test_step_withdraw();
     "trk_vote_owner":    test_vote_owner();
