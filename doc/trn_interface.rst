@@ -932,7 +932,8 @@ Field                           Meaning
                                 without a confirming round
 ``VOTE_THRESHOLD``              votes that step a read DQS code (0 disables the step)
 ``GATE_THRESHOLD``              votes that step a gate code (0 disables the step)
-``GAP_TIMEOUT``                 cycles a read step may wait for a gap before a window is requested (0 never)
+``GAP_TIMEOUT``                 cycles a read step or write offset may wait for the outputs before a window is
+                                requested (0 never)
 ``MR13``                        MR13 value sent around CBT, OP[6] and OP[0] are replaced
 ``MR15``, ``MR20``              DQ inversion masks of lanes 0 and 1 for the read eye
 ``MR32``, ``MR40``              read-calibration pattern bits 0 to 7 and 8 to 15
@@ -1102,8 +1103,8 @@ window end                           ``mc_phyupd_req`` falls within the deadline
                                      the rise of ``mc_phyupd_ack``
 withdrawal                           the command group belongs to the controller again by the second cycle
                                      after the first cycle with the acknowledge low
-read step or write offset            applied within ``GAP_TIMEOUT`` cycles of becoming pending, or a step
-                                     window is requested
+read step or write offset            on the code outputs within ``GAP_TIMEOUT`` cycles of becoming pending,
+                                     or a step window is requested
 oscillator arithmetic                the ROUND event within 256 cycles of the fall of ``mc_phyupd_req`` that
                                      ends the round, when no frequency change starts meanwhile
 write tracking accuracy              once a round's write offsets are applied, every wr_dq code of the active
