@@ -274,7 +274,7 @@ bind fly_trn_track fly_trn_track_chk u_chk (
   .pending_next(u_vote.pending_next),
   .held        (u_vote.held_q),
   .item_hold   (u_vote.item_hold),
-  .step_due    (u_vote.timed_out),
+  .step_due    (u_vote.overdue),
   .vote        (u_vote.vote_q),
   .age         (u_vote.age_q),
   .timer       (timer_q),

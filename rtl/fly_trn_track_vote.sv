@@ -87,6 +87,8 @@ module fly_trn_track_vote
   logic  [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age_q;
   logic  [  ITEMS-1:0]                    candidate;
   logic  [  ITEMS-1:0]                    timed_out;
+  logic  [  ITEMS-1:0]                    held_late;
+  logic  [  ITEMS-1:0]                    overdue;
   logic  [  ITEMS-1:0]                    taken;
   logic  [  ITEMS-1:0]                    flush_q;
 
@@ -254,8 +256,9 @@ module fly_trn_track_vote
       end
     end
 
-    assign timed_out[s] = (pending[s] || (held_q[s] && item_hold[s])) && gap_timeout != '0
-        && age_q[s] >= gap_timeout;
+    assign timed_out[s] = pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
+    assign held_late[s] = held_q[s] && item_hold[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
+    assign overdue[s]   = timed_out[s] || held_late[s];
     assign taken[s]     = step_valid && step_ready && sel == ITEM_W'(s);
   end
 
@@ -328,7 +331,7 @@ module fly_trn_track_vote
     if (!rst_n) begin
       req_q <= 1'b0;
     end else begin
-      req_q <= !clear && !go && !flush_active_q && |timed_out;
+      req_q <= !clear && !go && !flush_active_q && |overdue;
     end
   end
 
