@@ -346,7 +346,8 @@ An item pending or held for ``GAP_TIMEOUT`` cycles raises the step-window reques
 when every item pending or held at its start has reached the outputs. Votes are counted only while the
 controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
 loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
-old set point's codes.
+old set point's codes. The held marks are cleared by the same events except turning a loop off, because a step
+that the store has taken still has to reach the outputs.
 
 Every move that the store reports (an applied step or a re-centring result) is multiplied by ``CODE_PS`` of the
 active set point in a stage of its own and added to its loop's sum, saturated to the signed 16-bit range. The

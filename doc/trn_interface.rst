@@ -692,9 +692,9 @@ kind in flight or a command of its kind on ``phy_cmd`` (reads for a step, writes
 store holds the tracked codes in such a cycle. If a step or offset waits for ``GAP_TIMEOUT`` cycles (0
 disables this), the unit requests a step window with the tracking deadline. The window applies every pending
 step and write offset and ends once every one that waited at its start has reached the outputs. Pending
-steps and write offsets are dropped when a frequency change starts, because the load computes the new set
-point's offsets from the drift state, and none becomes pending until the change ends. ``mc_rst_n`` low and
-``CMD.FILL`` drop them too.
+steps and write offsets are dropped, and taken ones stop waiting, when a frequency change starts, because the
+load computes the new set point's offsets from the drift state, and none becomes pending until the change
+ends. ``mc_rst_n`` low and ``CMD.FILL`` do the same.
 
 Re-centring
 ~~~~~~~~~~~
