@@ -337,17 +337,22 @@ D and the die's d0 go through ``fly_trn_offset`` with ``CODE_SCALE`` of the acti
 compared with the write offset in use. One that differs by the threshold or more becomes the die's pending write
 offset, and one within it drops a pending one, which is older. A BASE round writes M as d0 instead. A confirming
 round is requested when a round that made a candidate ends. The whole pipeline holds while a frequency change
-runs, and a result that meets a frequency change, a fill or the controller's reset on its way is dropped.
+runs. The divider takes ``OSC_PS`` from a register loaded when the round starts, because a change can load
+another set point while the dies wait. An offset result that meets a frequency change, a fill or the
+controller's reset on its way is dropped.
 
 The vote loops keep a signed saturating counter and a pending step for each channel, rank, lane and loop (read
 DQS and gate), 16 in all, and beside them the pending write offset of each of the eight dies. A crossing of the
 threshold makes a step pending, and one in the other direction cancels it. The items are offered to the store
 round robin: a read step only while no read burst is in flight on its channel, a write offset or a BASE
-reference only while no write burst is. An item pending for ``GAP_TIMEOUT`` cycles raises the step-window
-request, and the step window applies every item pending at its start. Votes are counted only while the
+reference only while no write burst is. An item that the store has taken is marked as held until a cycle
+with no burst or command of its kind on its channel, because the store keeps the old tracked codes until then.
+An item pending or held for ``GAP_TIMEOUT`` cycles raises the step-window request, and the step window ends
+when every item pending or held at its start has reached the outputs. Votes are counted only while the
 controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
 loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
-old set point's codes.
+old set point's codes. The held marks are cleared by the same events except turning a loop off, because a step
+that the store has taken still has to reach the outputs.
 
 Every move that the store reports (an applied step or a re-centring result) is multiplied by ``CODE_PS`` of the
 active set point in a stage of its own and added to its loop's sum, saturated to the signed 16-bit range. The

@@ -635,8 +635,9 @@ lane of the round:
 
 * a count of 0 or 0xFFFF is discarded and raises OSC_COUNT;
 * the measured delay is M = (``OSC_PS`` x 8) / count, truncated and saturated to 0xFFFF, which is
-  R / (2 x count) in units of 1/16 ps with R = ``OSC_PS`` of the active set point. A sequential divider
-  that the dies share computes it, one die after another;
+  R / (2 x count) in units of 1/16 ps with R = ``OSC_PS`` of the set point at which the round ran, also
+  for a die whose division a frequency change has held. A sequential divider that the dies share computes
+  it, one die after another;
 * in the BASE step, D and d0 of the active set point become M, the write offset becomes 0 and a held
   candidate is dropped. The write of d0, which clears the write offset, waits for a write gap as a write
   offset does;
@@ -687,11 +688,15 @@ followed reaches every other set point at that set point's next load.
 Steps and write offsets that wait for a gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-If a read step or a write offset stays pending for ``GAP_TIMEOUT`` cycles (0 disables this), the unit requests
-a step window with the tracking deadline and applies every pending step and write offset in it. Pending
-steps and write offsets are dropped when a frequency change starts, because the load computes the new set
-point's offsets from the drift state, and none becomes pending until the change ends. ``mc_rst_n`` low and
-``CMD.FILL`` drop them too.
+A read step or write offset waits from the cycle in which it becomes pending until it reaches the code
+outputs. After the store has taken it, it still waits in every cycle in which its channel has a burst of its
+kind in flight or a command of its kind on ``phy_cmd`` (reads for a step, writes for an offset), because the
+store holds the tracked codes in such a cycle. If a step or offset waits for ``GAP_TIMEOUT`` cycles (0
+disables this), the unit requests a step window with the tracking deadline. The window applies every pending
+step and write offset and ends once every one that waited at its start has reached the outputs. Pending
+steps and write offsets are dropped, and taken ones stop waiting, when a frequency change starts, because the
+load computes the new set point's offsets from the drift state, and none becomes pending until the change
+ends. ``mc_rst_n`` low and ``CMD.FILL`` do the same.
 
 Re-centring
 ~~~~~~~~~~~
@@ -929,7 +934,8 @@ Field                           Meaning
                                 without a confirming round
 ``VOTE_THRESHOLD``              votes that step a read DQS code (0 disables the step)
 ``GATE_THRESHOLD``              votes that step a gate code (0 disables the step)
-``GAP_TIMEOUT``                 cycles a read step may wait for a gap before a window is requested (0 never)
+``GAP_TIMEOUT``                 cycles a read step or write offset may wait for the outputs before a window is
+                                requested (0 never)
 ``MR13``                        MR13 value sent around CBT, OP[6] and OP[0] are replaced
 ``MR15``, ``MR20``              DQ inversion masks of lanes 0 and 1 for the read eye
 ``MR32``, ``MR40``              read-calibration pattern bits 0 to 7 and 8 to 15
@@ -1099,8 +1105,8 @@ window end                           ``mc_phyupd_req`` falls within the deadline
                                      the rise of ``mc_phyupd_ack``
 withdrawal                           the command group belongs to the controller again by the second cycle
                                      after the first cycle with the acknowledge low
-read step or write offset            applied within ``GAP_TIMEOUT`` cycles of becoming pending, or a step
-                                     window is requested
+read step or write offset            on the code outputs within ``GAP_TIMEOUT`` cycles of becoming pending,
+                                     or a step window is requested
 oscillator arithmetic                the ROUND event within 256 cycles of the fall of ``mc_phyupd_req`` that
                                      ends the round, when no frequency change starts meanwhile
 write tracking accuracy              once a round's write offsets are applied, every wr_dq code of the active

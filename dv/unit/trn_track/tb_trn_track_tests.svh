@@ -450,6 +450,45 @@ task automatic test_fc_busy();
   if (u_drift_if.d[0][0][0] == delay[0][0][0]) fail("round did not resume");
 endtask
 
+// A round's arithmetic that meets a frequency change divides by the run time of the set point it ran at.
+// Set point 0 runs 533 cycles of 1875 ps and set point 1 has the default 960000 ps, with no drift.
+task automatic test_osc_fc_sp();
+  u_cfg_if.cfg.byte_mode    = 1'b0;
+  u_cfg_if.cfg.osc_limit    = DELTA_W'(40);
+  u_cfg_if.cfg.sp[0].osc_ps = RUN_PS_W'(999375);
+  u_cfg_if.cfg.sp[1].osc_ps = RUN_PS_W'(960000);
+  active_sp = SP_W'(1);
+  wait_cycles(2);
+  base_all(1708);
+  expect_equal("delay at set point 1", int'(u_drift_if.d[0][0][0]), 4496);
+
+  // changes to set point 0 and back, 0 to 7 cycles after the round's end, the last one withdrawn
+  for (int delay = 0; delay < 9; delay++) begin
+    round_start(ALL_RANKS, 1'b0);
+    round_reads(ALL_RANKS, 1'b0);
+    fork
+      round_finish(ALL_RANKS, 1'b0, 1'b0);
+      begin
+        wait_cycles(1 + (delay % 8));
+        u_trk_if.fc_busy = 1'b1;
+        wait_cycles(20);
+        if (delay < 8) active_sp = SP_W'(0);
+        wait_cycles(20);
+        u_trk_if.fc_busy = 1'b0;
+      end
+    join
+    drain($sformatf("change %0d cycles after the round", delay % 8));
+    expect_equal("delay after the change", int'(u_drift_if.d[1][1][1]), 4496);
+    u_trk_if.fc_busy = 1'b1;
+    wait_cycles(4);
+    active_sp = SP_W'(1);
+    wait_cycles(4);
+    u_trk_if.fc_busy = 1'b0;
+    wait_cycles(4);
+  end
+  expect_equal("offsets applied", offsets_applied, 0);
+endtask
+
 // a step of a code at its clamp is refused by the store, raises CLAMP, and moves no drift sum
 task automatic test_step_clamp();
   for (int r = 0; r < NUM_RANKS; r++) begin
@@ -717,6 +756,68 @@ task automatic test_step_window();
   if (pending_steps() != 0) fail("steps left after the window");
   busy_hold = 0;
   drain("step window");
+endtask
+
+// waits for the step window that an item held off the outputs asks for, and runs it
+task automatic held_item_window(input string what);
+  int waited;
+  waited = 0;
+  while (!u_trk_if.rd_req && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!u_trk_if.rd_req) fail($sformatf("no step window for a %s held off the outputs", what));
+  else run_window();
+endtask
+
+// A write offset taken in the last gap before unbroken writes reaches the outputs through a step window.
+task automatic test_wr_held();
+  int code;
+  u_cfg_if.cfg.gap_timeout = GAP_TIMEOUT_W'(40);
+  ready_pct = 100;
+  base_all(1000);
+  all_counts(1000);
+  die_count[1][0][1] = 960;
+  resume_writes = 1'b1;
+  run_round(ALL_RANKS, 1'b0);
+  expect_equal("offsets applied", offsets_applied, 1);
+  if (wr_hold == 0) fail("writes did not resume");
+  held_item_window("write offset");
+  wait_cycles(2);
+  for (int b = 0; b < LANE_BITS; b++) begin
+    code = clamp_code(int'(ref_q[1][0].wr_dq[1][b]) + ref_off_wr[1][0][1]);
+    expect_equal($sformatf("wr_dq code of bit %0d", b), int'(tracked[1][0].wr_dq[1][b]), code);
+  end
+  resume_writes = 1'b0;
+  drain("write offset held");
+endtask
+
+// A read step taken in the last gap before unbroken reads reaches the outputs through a step window.
+task automatic test_rd_held();
+  int waited;
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  u_cfg_if.cfg.gap_timeout    = GAP_TIMEOUT_W'(40);
+  ready_pct      = 100;
+  late_pct       = 100;
+  vote_lanes     = '0;
+  vote_lanes[0][1] = 1'b1;
+  vote_rank_only = 1;
+  resume_reads   = 1'b1;
+  votes_on       = 1'b1;
+  waited = 0;
+  while (steps_applied == 0 && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  expect_equal("steps applied", steps_applied, 1);
+  if (busy_hold == 0) fail("reads did not resume");
+  held_item_window("read step");
+  wait_cycles(2);
+  expect_equal("rd_dqs code", int'(tracked[0][1].rd_dqs[1]),
+               clamp_code(int'(ref_q[0][1].rd_dqs[1]) + ref_off_rd[0][1][1]));
+  resume_reads = 1'b0;
+  drain("read step held");
 endtask
 
 // steps made overdue by reads with no gap
@@ -1130,7 +1231,9 @@ task automatic run_test(input string name);
     "trk_div":           test_div();
     "trk_wr_gap":        test_wr_gap();
     "trk_wr_window":     test_wr_window();
+    "trk_wr_held":       test_wr_held();
     "trk_fc_busy":       test_fc_busy();
+    "trk_osc_fc_sp":     test_osc_fc_sp();
     "trk_step_clamp":    test_step_clamp();
     "trk_moves":         test_moves();
     "trk_rank_reset":    test_rank_reset();
@@ -1141,6 +1244,7 @@ task automatic run_test(input string name);
     "trk_sp_change":     test_sp_change();
     "trk_step_gap":      test_step_gap();
     "trk_step_window":   test_step_window();
+    "trk_step_held":     test_rd_held();
     "trk_step_cut":      test_step_cut();
     "trk_step_withdraw": test_step_withdraw();
     "trk_vote_owner":    test_vote_owner();
