@@ -282,6 +282,9 @@ Test                                         Content
 ``trn_err_trk_deadline``                     a tracking window cut by its deadline, which writes no result
 ``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
                                              boundary with no error
+``trn_cbt_cs_cut``                           CBT of the active set point and of set point 1, with and without a
+                                             Vref sweep, cut at a random CS point by an abort and by a deadline,
+                                             which leaves ca, cs and vref_ca unchanged
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
 ``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
                                              limit confirmed by the next round, bad counts and clamping, one

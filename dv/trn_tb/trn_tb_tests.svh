@@ -879,6 +879,94 @@
     train_and_check(0, S_RDEYE | S_WREYE | S_BASE);
   endtask
 
+  // one cbt start cut in its cs sweep, by ABORT or by a deadline that expires there: ca, cs and vref_ca stay
+  task automatic cbt_cs_cut(int s, bit by_deadline, ref longint to_cs, input string what);
+    logic [CODE_W-1:0] cs_before;
+    logic [CODE_W-1:0] cs_cut;
+    longint ack_at;
+    bit in_cs;
+    bit aborted;
+
+    // stored codes that no sweep of this step can find, so that any write of the step shows
+    for (int c = 0; c < NUM_CH; c++) begin
+      tb_codes_t moved;
+      logic [7:0][63:0] w;
+      read_rank(s, c, 0, moved);
+      moved.ca = moved.ca + 3;
+      moved.cs = moved.cs + 3;
+      moved.vref_ca = moved.vref_ca + 5;
+      w = pack_words(moved);
+      win_write(s, c, 0, CW_CA, w[CW_CA]);
+    end
+    irq_clear();
+    snapshot(s);
+    cfg.target_sp = SP_W'(s);
+    cfg.steps = S_CBT;
+    cfg.start_ranks = 2'b01;
+    reg_write(R_TRAIN, train_word(cfg));
+    if (by_deadline) reg_write(R_TRN_DEADLINE, 32'(to_cs + 40 * $urandom_range(2, 60)));
+    cs_before = tb_trn_top.phy_cs_code[0][0];
+    command(CMD_START);
+    wait (tb_trn_top.mc_phyupd_ack === 1'b1);
+    ack_at = tb_trn_top.u_mc.edge_n;
+    in_cs = 0;
+    aborted = 0;
+    fork
+      begin
+        wait (tb_trn_top.phy_cs_code[0][0] !== cs_before);
+        in_cs = 1;
+        if (!by_deadline) begin
+          to_cs = tb_trn_top.u_mc.edge_n - ack_at;
+          cs_cut = CODE_W'(cfg.sweep[STEP_CBT].code_start + $urandom_range(4, 100));
+          wait (tb_trn_top.phy_cs_code[0][0] === cs_cut);
+          command(CMD_ABORT);
+          aborted = 1;
+        end
+      end
+      wait (tb_trn_top.mc_phyupd_ack === 1'b0);
+    join_any
+    disable fork;
+    wait_idle(ST_BUSY, 200000, what, 16);
+    checks++;
+    if (!in_cs || (!by_deadline && !aborted)) fail($sformatf("%s: the start ended before its cut", what));
+    expect_errors(by_deadline ? err_bit(ERR_DEADLINE) : '0, what);
+    for (int c = 0; c < NUM_CH; c++) begin
+      tb_codes_t got;
+      read_rank(s, c, 0, got);
+      checks++;
+      if (got !== prior[c][0]) begin
+        fail($sformatf("%s: ch%0d codes changed by the cut step", what, c));
+        show_codes("seen", got);
+        show_codes("before", prior[c][0]);
+      end
+    end
+    reg_write(R_TRN_DEADLINE, cfg.trn_deadline);
+
+    // the cut step left the dram in cbt mode
+    tb_trn_top.dram_reset_n = 0;
+    cycles(20);
+    tb_trn_top.dram_reset_n = 1;
+    cycles(20);
+    tb_trn_top.u_mc.zq_init();
+  endtask
+
+  // cbt of the active set point and of set point 1, with and without a vref sweep, cut after its ca sweep
+  task automatic test_cbt_cs_cut();
+    longint to_cs;
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    for (int vref = 1; vref >= 0; vref--) begin
+      cfg.sweep[STEP_CBT].vref_en = vref[0];
+      program_cfg(cfg);
+      for (int s = 0; s < 2; s++) begin
+        train_and_check(s, S_CBT);
+        cbt_cs_cut(s, 0, to_cs, $sformatf("abort in the cs sweep of set point %0d, vref sweep %0d", s, vref));
+        cbt_cs_cut(s, 1, to_cs, $sformatf("deadline in the cs sweep of set point %0d, vref sweep %0d", s, vref));
+      end
+    end
+  endtask
+
   // mission mode after training: k set, refresh and traffic running
   task automatic mission_start(logic [NUM_RANKS-1:0] ranks, bit byte_mode = 0);
     cfg.ranks = ranks;
@@ -1828,6 +1916,7 @@
       "err_start": test_err_start();
       "err_apb_write": test_err_apb_write();
       "abort": test_abort();
+      "cbt_cs_cut": test_cbt_cs_cut();
       "guard_refab": test_guard(1, 0);
       "guard_preab": test_guard(0, 1);
       "guard_both": test_guard(1, 1);
