@@ -371,9 +371,10 @@ Rows                                         Content
                                              read-eye and write-eye points, samples, a full expectation FIFO,
                                              timeouts, reset and random operations
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
-                                             minimum width, never passing, CA, edges early, missing and
-                                             saturated, Vref choice, code step, read DQS split, abort, reset and
-                                             random steps, each against a reference function
+                                             minimum width, never passing, CA, CA results kept for the CS sweep,
+                                             edges early, missing and saturated, Vref choice, code step, read
+                                             DQS split, abort, reset and random steps, each against a reference
+                                             function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
                                              resets, offsets and clamps, references, read steps and moves, loads

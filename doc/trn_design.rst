@@ -90,8 +90,8 @@ Interface                  From, to                 Contents
 ``fly_trn_rd_if`` x2       mux, comparators         returning beats that belong to the unit, their DMI, and samples
 ``fly_trn_res_if`` x2      comparators, sequencer,  point result (pass bit per channel bit, timeout), MRR result with
                            eye finder, tracker      rank and mode register, idle
-``fly_trn_eye_if``         sequencer, eye finder    step set-up, points, busy and done, chosen Vrefs, the single-code
-                                                    result of each channel for the CS sweep
+``fly_trn_eye_if``         sequencer, eye finder    step set-up with its keep flags, points, busy and done, chosen
+                                                    Vrefs, the single-code result of each channel for the CS sweep
 ``fly_trn_code_if`` x2     eye finder or tracker,   one code write (a code, a reference, an offset or a read step),
                            store                    ready, and a clamp report in the next cycle
 ``fly_trn_trial_if``       sequencer, store         swept code, field and rank, receive Vref under test, held CA code
@@ -269,6 +269,11 @@ write and sends them to the store, one per cycle, lowest slot first. For the rea
 smallest centre of its passing bits and each rd_dq the difference. Failing bits and edgeless lanes write nothing
 and set the lane's error bit. The finder also keeps the chosen Vrefs and the eye widths, and the centre found for
 the single code of each channel, which the runner holds on the CA code during the CS sweep.
+
+CBT writes ca and vref_ca with cs at the end of its CS sweep. The CA sweep is started with ``keep``, so the
+finder keeps its code and Vref of each channel instead of loading the writer. The CS sweep is started with
+``add_kept`` and loads them into slots ahead of its own. An abort or any other start drops them, so a CBT step
+cut before the end of its CS sweep writes nothing.
 
 Code store and RAM wrapper
 --------------------------

@@ -226,6 +226,8 @@ module fv_trn_eye
   assign u_eye_if.edge_offset   = offset;
   assign u_eye_if.recenter      = RECENTER;
   assign u_eye_if.final_sweep   = final_sweep;
+  assign u_eye_if.keep          = 1'b0;
+  assign u_eye_if.add_kept      = 1'b0;
   assign u_eye_if.rd_dq         = rd_dq;
   assign u_eye_if.pt_valid      = point;
   assign u_eye_if.pt_code       = code_at[point_at];

@@ -124,6 +124,8 @@ module fly_trn_ctl
   logic [GAP_W-1:0]                 sw_t_vref;
   logic                             sw_recenter;
   logic                             sw_final;
+  logic                             sw_keep;
+  logic                             sw_add_kept;
   logic                             sw_busy;
   logic                             sw_done;
   logic                             sw_timeout;
@@ -314,6 +316,8 @@ module fly_trn_ctl
     .sw_t_vref     (sw_t_vref),
     .sw_recenter   (sw_recenter),
     .sw_final      (sw_final),
+    .sw_keep       (sw_keep),
+    .sw_add_kept   (sw_add_kept),
     .sw_busy       (sw_busy),
     .sw_done       (sw_done),
     .sw_timeout    (sw_timeout),
@@ -479,6 +483,10 @@ module fly_trn_ctl
   // re-centring: the sweep range from the tracked codes, the moves from the trained deskew
   assign eye.recenter    = sw_recenter;
   assign eye.final_sweep = sw_final;
+
+  // cbt: the ca sweep's results wait for the cs sweep
+  assign eye.keep     = sw_keep;
+  assign eye.add_kept = sw_add_kept;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_rd_dq
     assign eye.rd_dq[c] = codes.active[c][task_rank].rd_dq;

@@ -51,6 +51,8 @@ module fly_trn_ctl_run
   output logic [GAP_W-1:0]                         sw_t_vref,
   output logic                                     sw_recenter,
   output logic                                     sw_final,
+  output logic                                     sw_keep,
+  output logic                                     sw_add_kept,
   input  logic                                     sw_busy,
   input  logic                                     sw_done,
   input  logic                                     sw_timeout,
@@ -160,6 +162,8 @@ module fly_trn_ctl_run
     field_e    vref_field;
     logic      recenter;
     logic      final_sweep;
+    logic      keep;
+    logic      add_kept;
   } setup_t;
 
   typedef enum logic [4:0] {
@@ -675,13 +679,19 @@ module fly_trn_ctl_run
     setup.vref_field  = F_NONE;
     setup.recenter    = 1'b0;
     setup.final_sweep = 1'b0;
+    setup.keep        = 1'b0;
+    setup.add_kept    = 1'b0;
     unique case (arg)
+
+      // ca and vref_ca go to the store with cs, at the end of the step
       A_CA: begin
         setup.vref_field = F_VREF_CA;
+        setup.keep       = 1'b1;
       end
       A_CS: begin
         setup.range.vref_en = 1'b0;
         setup.field         = F_CS;
+        setup.add_kept      = 1'b1;
       end
       A_WL: begin
         setup.range = cfg.sweep[STEP_WL];
@@ -735,6 +745,8 @@ module fly_trn_ctl_run
   assign sw_t_vref     = clock_cfg.t_vref;
   assign sw_recenter   = setup_q.recenter;
   assign sw_final      = setup_q.final_sweep;
+  assign sw_keep       = setup_q.keep;
+  assign sw_add_kept   = setup_q.add_kept;
 
   assign pll_go = ((state_q == R_PLL) && (micro.arg == A_TARGET || micro.arg == A_BACK))
                || (state_q == R_CUT_PLL);

@@ -43,6 +43,7 @@ module fly_trn_eye
   logic      [CODE_W-1:0]              edge_offset;
   logic                                recenter;
   logic                                final_sweep;
+  logic                                keep;
   logic      [NUM_CH-1:0][CH_BITS-1:0] bit_en;
   logic                                lane_group;
   logic                                vref_on;
@@ -78,6 +79,7 @@ module fly_trn_eye
       edge_offset <= '0;
       recenter    <= 1'b0;
       final_sweep <= 1'b0;
+      keep        <= 1'b0;
       bit_en      <= '0;
     end else if (eye.start) begin
       mode        <= eye.mode;
@@ -92,6 +94,7 @@ module fly_trn_eye
       edge_offset <= eye.edge_offset;
       recenter    <= eye.recenter && (eye.mode == MODE_EYE);
       final_sweep <= eye.final_sweep;
+      keep        <= eye.keep;
       bit_en      <= start_en;
     end
   end
@@ -354,26 +357,71 @@ module fly_trn_eye
     end
   end
 
+  // results kept for the step's next sweep: the code of bit 0 and the vref of each channel
+  logic                          load;
+  logic [NUM_CH-1:0]             kept_ok;
+  logic [NUM_CH-1:0][CODE_W-1:0] kept_code;
+  logic [NUM_CH-1:0]             kept_vref_on;
+  logic [NUM_CH-1:0][CODE_W-1:0] kept_vref;
+  field_e                        kept_field;
+  field_e                        kept_vref_field;
+
+  assign load = d_go && !again;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || eye.abort || (eye.start && !eye.add_kept)) begin
+      kept_ok      <= '0;
+      kept_vref_on <= '0;
+    end else if (load) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        kept_ok[c]      <= keep && bit_en[c][0] && res_ok[c][0];
+        kept_vref_on[c] <= keep && vref_on && chs[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_code       <= '0;
+      kept_vref       <= '0;
+      kept_field      <= F_NONE;
+      kept_vref_field <= F_NONE;
+    end else if (load && keep) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        kept_code[c] <= res_code[c][0];
+        kept_vref[c] <= vref_out[c][0];
+      end
+      kept_field      <= field;
+      kept_vref_field <= vref_field;
+    end
+  end
+
   fly_trn_eye_wr u_wr (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .mode      (mode),
-    .field     (field),
-    .vref_field(vref_field),
-    .sp        (sp),
-    .rank      (rank),
-    .chs       (chs),
-    .recenter  (recenter),
-    .clear     (eye.start),
-    .abort     (eye.abort),
-    .load      (d_go && !again),
-    .bit_en    (bit_en),
-    .bit_ok    (res_ok),
-    .bit_code  (res_code),
-    .bit_move  (res_move),
-    .vref      (vref_out),
-    .empty     (write_empty),
-    .code      (code)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .mode            (mode),
+    .field           (field),
+    .vref_field      (vref_field),
+    .sp              (sp),
+    .rank            (rank),
+    .chs             (chs),
+    .recenter        (recenter),
+    .clear           (eye.start),
+    .abort           (eye.abort),
+    .load            (load && !keep),
+    .bit_en          (bit_en),
+    .bit_ok          (res_ok),
+    .bit_code        (res_code),
+    .bit_move        (res_move),
+    .vref            (vref_out),
+    .kept_field      (kept_field),
+    .kept_vref_field (kept_vref_field),
+    .kept_ok         (kept_ok),
+    .kept_code       (kept_code),
+    .kept_vref_on    (kept_vref_on),
+    .kept_vref       (kept_vref),
+    .empty           (write_empty),
+    .code            (code)
   );
 
   // status at done

@@ -21,6 +21,8 @@ module fly_trn_eye_chk
   input logic                   recenter,
   input logic                   final_sweep,
   input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq,
+  input logic                   keep,
+  input logic                   add_kept,
   input logic                   pt_valid,
   input logic                   pt_last,
   input logic                   busy,
@@ -86,7 +88,7 @@ module fly_trn_eye_chk
   a_setup_held :
   assert property (busy && !abort |-> $stable(
       {mode, field, vref_field, sp, rank, chs, code_step, min_width, edge_zeros, edge_offset,
-       recenter, final_sweep}
+       recenter, final_sweep, keep, add_kept}
   ));
 
   // the read eye of training rewrites the deskew codes while its results go out
@@ -107,6 +109,28 @@ module fly_trn_eye_chk
       && chs[code_ch]);
   a_no_write_aborted :
   assert property (code_valid |-> !abort && !aborted);
+
+  // only a channel group can be kept, as one code and one vref per channel
+  a_keep_group :
+  assert property (start && keep |-> (mode == MODE_EYE) && !recenter && !add_kept
+      && (field != F_RD_DQ) && (field != F_WR_DQ));
+  a_keep_silent :
+  assert property (code_valid |-> !keep);
+
+  // kept results reach the store only in the sweep that adds them, after an unbroken keep
+  logic kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || (start && !add_kept)) begin
+      kept <= 1'b0;
+    end else if (done && keep) begin
+      kept <= 1'b1;
+    end
+  end
+
+  a_kept_write :
+  assert property (code_valid && (code_field != field) && (code_field != vref_field)
+      && (code_field != F_RD_DQS) && (code_field != F_RD_MOVE) |-> add_kept && kept);
 
   // re-centring writes one read move per lane, and a sweep to be repeated wider writes nothing
   a_recenter_write :
@@ -153,6 +177,8 @@ bind fly_trn_eye fly_trn_eye_chk u_chk (
   .recenter   (eye.recenter),
   .final_sweep(eye.final_sweep),
   .rd_dq      (eye.rd_dq),
+  .keep       (eye.keep),
+  .add_kept   (eye.add_kept),
   .pt_valid   (eye.pt_valid),
   .pt_last    (eye.pt_last),
   .busy       (eye.busy),

@@ -22,6 +22,11 @@ interface fly_trn_eye_if;
   logic                                       final_sweep;
   logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq;
 
+  // a step of two sweeps: the first keeps its results, one code and one vref per channel, and the
+  // second writes them with its own, so a step cut before the end of the second writes nothing
+  logic                                       keep;
+  logic                                       add_kept;
+
   // one point, when both channels have reported it
   logic                                     pt_valid;
   logic [CODE_W-1:0]                        pt_code;
@@ -56,6 +61,8 @@ interface fly_trn_eye_if;
     output recenter,
     output final_sweep,
     output rd_dq,
+    output keep,
+    output add_kept,
     output pt_valid,
     output pt_code,
     output pt_vref,
@@ -85,6 +92,8 @@ interface fly_trn_eye_if;
     input  recenter,
     input  final_sweep,
     input  rd_dq,
+    input  keep,
+    input  add_kept,
     input  pt_valid,
     input  pt_code,
     input  pt_vref,

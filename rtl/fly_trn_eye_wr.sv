@@ -24,16 +24,25 @@ module fly_trn_eye_wr
   input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W:0]   bit_move,
   input logic [NUM_CH-1:0][  LANES-1:0][CODE_W-1:0] vref,
 
+  // results kept from the step's first sweep, written ahead of this sweep's
+  input field_e                          kept_field,
+  input field_e                          kept_vref_field,
+  input logic   [NUM_CH-1:0]             kept_ok,
+  input logic   [NUM_CH-1:0][CODE_W-1:0] kept_code,
+  input logic   [NUM_CH-1:0]             kept_vref_on,
+  input logic   [NUM_CH-1:0][CODE_W-1:0] kept_vref,
+
   output logic empty,
 
   fly_trn_code_if.writer code
 );
 
-  // one slot per lane code, bit code and vref, in write order
+  // one slot per kept code and vref, lane code, bit code and vref, in write order
+  localparam int KEPT_SLOTS = 2 * NUM_CH;
   localparam int LANE_SLOTS = 1 + LANE_BITS;
   localparam int CODE_SLOTS = NUM_CH * LANES * LANE_SLOTS;
   localparam int VREF_SLOTS = NUM_CH * LANES;
-  localparam int ALL_SLOTS = CODE_SLOTS + VREF_SLOTS;
+  localparam int ALL_SLOTS = KEPT_SLOTS + CODE_SLOTS + VREF_SLOTS;
 
   logic split;
   logic vref_on;
@@ -85,10 +94,24 @@ module fly_trn_eye_wr
   logic   [ALL_SLOTS-1:0][     CH_W-1:0]             slot_ch;
   logic   [ALL_SLOTS-1:0][   CODE_W-1:0]             slot_value;
 
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_kept
+    assign need[c]       = kept_ok[c];
+    assign slot_field[c] = kept_field;
+    assign slot_index[c] = '0;
+    assign slot_ch[c]    = CH_W'(c);
+    assign slot_value[c] = kept_code[c];
+
+    assign need[NUM_CH+c]       = kept_vref_on[c];
+    assign slot_field[NUM_CH+c] = kept_vref_field;
+    assign slot_index[NUM_CH+c] = '0;
+    assign slot_ch[NUM_CH+c]    = CH_W'(c);
+    assign slot_value[NUM_CH+c] = kept_vref[c];
+  end
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      localparam int S = (c * LANES + l) * LANE_SLOTS;
-      localparam int V = CODE_SLOTS + c * LANES + l;
+      localparam int S = KEPT_SLOTS + (c * LANES + l) * LANE_SLOTS;
+      localparam int V = KEPT_SLOTS + CODE_SLOTS + c * LANES + l;
       localparam int B0 = l * LANE_BITS;
 
       // a read position below code 0 is driven as 0 anyway, so the move stops there

@@ -26,6 +26,8 @@ module fly_trn_eye_sva
   input logic                                recenter,
   input logic                                final_sweep,
   input logic [NUM_CH-1:0][CH_BITS-1:0][CODE_W-1:0] rd_dq,
+  input logic                                keep,
+  input logic                                add_kept,
   input logic                                pt_valid,
   input logic      [CODE_W-1:0]              pt_code,
   input logic      [CODE_W-1:0]              pt_vref,
@@ -203,6 +205,52 @@ module fly_trn_eye_sva
                   : (field == F_RD_DQ) && (code_field == F_RD_DQS);
   assign is_vref = (mode == MODE_EYE) && (vref_field != F_NONE) && (code_field == vref_field);
 
+  // a sweep that keeps its results writes nothing, and the next one that adds them writes them
+  logic                           kept_known;
+  logic [NUM_CH-1:0]              kept_write;
+  logic [NUM_CH-1:0][CODE_W-1:0]  kept_value;
+  logic [NUM_CH-1:0]              kept_vref_write;
+  logic [NUM_CH-1:0][CODE_W-1:0]  kept_vref_value;
+  field_e                         kept_field;
+  field_e                         kept_vref_field;
+  logic [NUM_CH-1:0]              seen_kept;
+  logic [NUM_CH-1:0]              seen_kept_vref;
+  logic                           is_kept;
+  logic                           is_kept_vref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || (start && !add_kept)) begin
+      kept_known      <= 1'b1;
+      kept_write      <= '0;
+      kept_vref_write <= '0;
+      kept_field      <= F_NONE;
+      kept_vref_field <= F_NONE;
+    end else if (done && keep) begin
+      kept_known      <= checking;
+      kept_field      <= field;
+      kept_vref_field <= vref_field;
+      for (int c = 0; c < NUM_CH; c++) begin
+        kept_write[c]      <= bit_write[c][0];
+        kept_value[c]      <= bit_value[c][0];
+        kept_vref_write[c] <= vref_write[c][0];
+        kept_vref_value[c] <= vref_shown[c][0];
+      end
+    end
+  end
+
+  assign is_kept = add_kept && (kept_field != F_NONE) && (code_field == kept_field);
+  assign is_kept_vref = add_kept && (kept_vref_field != F_NONE) && (code_field == kept_vref_field);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      seen_kept      <= '0;
+      seen_kept_vref <= '0;
+    end else if (write) begin
+      if (is_kept) seen_kept[code_ch] <= 1'b1;
+      if (is_kept_vref) seen_kept_vref[code_ch] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       seen_bit  <= '0;
@@ -216,7 +264,16 @@ module fly_trn_eye_sva
   end
 
   always_comb begin
-    write_ok = (code_value[VALUE_W-1:CODE_W] == '0) && (is_bit || is_lane || is_vref);
+    write_ok = (code_value[VALUE_W-1:CODE_W] == '0) && !keep
+        && (is_bit || is_lane || is_vref || is_kept || is_kept_vref);
+    if (is_kept) begin
+      write_ok &= (code_index == '0) && (!kept_known || (kept_write[code_ch]
+          && !seen_kept[code_ch] && (value == kept_value[code_ch])));
+    end
+    if (is_kept_vref) begin
+      write_ok &= (code_index == '0) && (!kept_known || (kept_vref_write[code_ch]
+          && !seen_kept_vref[code_ch] && (value == kept_vref_value[code_ch])));
+    end
     if (is_bit) begin
       write_ok &= (int'(code_index) < CH_BITS) && bit_write[code_ch][code_index]
           && !seen_bit[code_ch][code_index] && (value == bit_value[code_ch][code_index]);
@@ -265,8 +322,15 @@ module fly_trn_eye_sva
     for (int c = 0; c < NUM_CH; c++) begin
       if (ref_result_ok[c] && (result[c] != ref_result[c])) result_match = 1'b0;
     end
-    status_ok = (seen_bit == bit_write) && (seen_lane == lane_write) && (seen_vref == vref_write)
-        && (eye_err == err_expected) && (widen_lo == ref_widen_lo) && (widen_hi == ref_widen_hi);
+    if (keep) begin
+      status_ok = (seen_bit == '0) && (seen_lane == '0) && (seen_vref == '0);
+    end else begin
+      status_ok = (seen_bit == bit_write) && (seen_lane == lane_write) && (seen_vref == vref_write);
+    end
+    if (add_kept && kept_known) begin
+      status_ok &= (seen_kept == kept_write) && (seen_kept_vref == kept_vref_write);
+    end
+    status_ok &= (eye_err == err_expected) && (widen_lo == ref_widen_lo) && (widen_hi == ref_widen_hi);
     if (!again) begin
       status_ok &= (eye_err_lane == err_lane) && shown_ok && (vref_best == vref_shown) && result_match;
     end else begin

@@ -19,6 +19,8 @@ module tb_trn_eye;
     int              edge_offset;
     bit              recenter;
     bit              final_sweep;
+    bit              keep;
+    bit              add_kept;
     int              rd_dq[NUM_CH][CH_BITS];
   } setup_t;
 
@@ -83,6 +85,7 @@ module tb_trn_eye;
 
   // results and writes as seen at the ports
   write_t                                       got            [     $];
+  write_t                                       kept           [     $];
   int                                           done_count;
   int                                           stray_writes;
   logic   [NUM_ERR-1:0]                         done_err;
@@ -173,6 +176,8 @@ module tb_trn_eye;
     u_eye_if.edge_offset <= s.edge_offset[CODE_W-1:0];
     u_eye_if.recenter    <= s.recenter;
     u_eye_if.final_sweep <= s.final_sweep;
+    u_eye_if.keep        <= s.keep;
+    u_eye_if.add_kept    <= s.add_kept;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int i = 0; i < CH_BITS; i++) u_eye_if.rd_dq[c][i] <= s.rd_dq[c][i][CODE_W-1:0];
     end
@@ -181,6 +186,7 @@ module tb_trn_eye;
   // start and points at random spacing of two or more cycles, with junk pass vectors on channels
   // outside the step
   task automatic drive_points(input setup_t s, input point_t pts[$], input int stop_after);
+    if (!s.add_kept) kept.delete();
     apply_setup(s);
     @(posedge clk);
     u_eye_if.start <= 1'b1;
@@ -223,6 +229,16 @@ module tb_trn_eye;
   function automatic void check_step(input setup_t s, input point_t pts[$]);
     result_t exp;
     ref_step(s, pts, exp);
+
+    // a sweep that keeps its writes leaves them to the next sweep, which adds them to its own
+    if (s.add_kept) begin
+      foreach (kept[k]) exp.writes.push_back(kept[k]);
+    end
+    kept.delete();
+    if (s.keep) begin
+      kept = exp.writes;
+      exp.writes.delete();
+    end
 
     // writes in any order, each once
     foreach (got[g]) begin
@@ -391,6 +407,8 @@ bind fly_trn_eye fly_trn_eye_sva u_sva (
   .recenter     (eye.recenter),
   .final_sweep  (eye.final_sweep),
   .rd_dq        (eye.rd_dq),
+  .keep         (eye.keep),
+  .add_kept     (eye.add_kept),
   .pt_valid     (eye.pt_valid),
   .pt_code      (eye.pt_code),
   .pt_vref      (eye.pt_vref),

@@ -159,6 +159,70 @@ task automatic test_ca();
   run_step(eye_setup(F_CS, F_NONE, 1, 3), pts);
 endtask
 
+// cbt: ca and vref_ca kept until the cs sweep, and dropped by an abort or a start that does not add them
+task automatic test_keep();
+  point_t ca_pts[$];
+  point_t cs_pts[$];
+  setup_t ca;
+  setup_t cs;
+  setup_t other;
+  int     dones;
+  for (int v = 0; v < 3; v++) begin
+    int base;
+    base = ca_pts.size();
+    add_sweep(ca_pts, 30, 1, 40, 20 + 9 * v, v == 2);
+    pass_range(ca_pts, 0, 0, base + 5 + v, base + 25 - v);
+    pass_range(ca_pts, 1, 0, base + 10 - 3 * v, base + 12 + v);
+  end
+  add_sweep(cs_pts, 30, 1, 40, 0, 1'b1);
+  pass_range(cs_pts, 0, 0, 8, 30);
+  pass_range(cs_pts, 1, 0, 2, 17);
+  ca          = eye_setup(F_CA, F_VREF_CA, 1, 3);
+  ca.keep     = 1'b1;
+  cs          = eye_setup(F_CS, F_NONE, 1, 3);
+  cs.sp       = ca.sp;
+  cs.rank     = ca.rank;
+  cs.add_kept = 1'b1;
+
+  // whole step, with one channel and with both
+  run_step(ca, ca_pts);
+  if (got.size() != 0) fail($sformatf("%0d writes from the ca sweep", got.size()));
+  run_step(cs, cs_pts);
+  ca.chs = 2'b10;
+  cs.chs = 2'b10;
+  run_step(ca, ca_pts);
+  run_step(cs, cs_pts);
+  ca.chs = 2'b11;
+  cs.chs = 2'b11;
+
+  // cs sweep cut in mid-sweep and while it writes
+  for (int round = 0; round < 2; round++) begin
+    run_step(ca, ca_pts);
+    dones = done_count;
+    if (round == 0) begin
+      drive_points(cs, cs_pts, 20);
+    end else begin
+      drive_points(cs, cs_pts, -1);
+      while (got.size() < 2) @(posedge clk);
+    end
+    u_eye_if.abort <= 1'b1;
+    @(posedge clk);
+    u_eye_if.abort <= 1'b0;
+    kept.delete();
+    got.delete();
+    repeat (100) @(posedge clk);
+    if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
+    if (done_count != dones) fail("done after abort");
+  end
+  run_step(cs, cs_pts);
+
+  // a start between the two sweeps that does not add the kept results drops them
+  run_step(ca, ca_pts);
+  other = eye_setup(F_WR_DQ, F_NONE, 1, 3);
+  run_step(other, cs_pts);
+  run_step(cs, cs_pts);
+endtask
+
 // edge after enough zeros
 task automatic test_edge();
   point_t pts[$];
@@ -597,6 +661,7 @@ task automatic run_test(input string name);
     "trn_eye_min_width":  test_min_width();
     "trn_eye_never":      test_never();
     "trn_eye_ca":         test_ca();
+    "trn_eye_keep":       test_keep();
     "trn_eye_edge":       test_edge();
     "trn_eye_edge_early": test_edge_early();
     "trn_eye_no_edge":    test_no_edge();
