@@ -286,6 +286,9 @@ Test                                         Content
                                              stored code of the rank unchanged, word 7 included
 ``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
                                              boundary with no error
+``trn_cbt_cs_cut``                           CBT of the active set point and of set point 1, with and without a
+                                             Vref sweep, cut at a random CS point by an abort and by a deadline,
+                                             which leaves ca, cs and vref_ca unchanged
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
 ``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
                                              limit confirmed by the next round, bad counts and clamping, one
@@ -392,9 +395,10 @@ Rows                                         Content
                                              read-eye and write-eye points, samples, a full expectation FIFO,
                                              timeouts, reset and random operations
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
-                                             minimum width, never passing, CA, edges early, missing and
-                                             saturated, Vref choice, code step, read DQS split, abort, reset and
-                                             random steps, each against a reference function
+                                             minimum width, never passing, CA, CA results kept for the CS sweep,
+                                             edges early, missing and saturated, Vref choice, code step, read
+                                             DQS split, abort, reset and random steps, each against a reference
+                                             function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
                                              resets, offsets and clamps, references, read steps and moves, loads
