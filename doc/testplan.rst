@@ -372,7 +372,7 @@ Rows                                         Content
                                              specification, code window against a store model with random delays
 ``trn_cmd_*``                                the command engine and comparator together, with operations,
                                              read-eye and write-eye points, samples, a full expectation FIFO,
-                                             timeouts, reset and random operations
+                                             timeouts, reset, halts in mid-point and random operations
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
                                              minimum width, never passing, CA, edges early, missing and
                                              saturated, Vref choice, code step, read DQS split, abort, reset and

@@ -82,7 +82,8 @@ Interface                  From, to                 Contents
 ``fly_trn_own_if``         sequencer, mux           ``take`` from the sequencer, the owner and both sides' rest flags
                                                     from the mux
 ``fly_trn_op_if`` x2       sequencer, engines       one operation (MRW, MRR, MPC, primitive or point) with step, set
-                                                    point, chip select and operand, ready and done
+                                                    point, chip select and operand, ready and done, and the halt of
+                                                    a withdrawal
 ``fly_trn_bus_if`` x2      engines, mux             the unit's command group, primitive, write data and mask, read
                                                     enable
 ``fly_trn_exp_if`` x2      engines, comparators     one expectation per data or sample transfer, pushed with its
@@ -135,7 +136,7 @@ and comparators are idle, drops ``take``, waits for the owner to return and drop
 deadline counter is loaded with ``TRN_DEADLINE`` or ``TRK_DEADLINE`` while the request waits and counts from the
 acknowledge. At the deadline the window is cut, which stops the runner, and then drains as above. A falling
 acknowledge is taken as a withdrawal in the same cycle. ``take`` follows the acknowledge combinationally, so the
-owner returns at the next edge, and the engines are halted in that cycle (``halt`` of ``fly_trn_op_if``).
+owner returns at the next edge, and the engines are halted in that cycle.
 
 Sequencer
 ---------
