@@ -280,8 +280,15 @@ Test                                         Content
 ``trn_err_deadline``                         a training window cut by its deadline, drained and released, with
                                              nothing written by the cut step
 ``trn_err_trk_deadline``                     a tracking window cut by its deadline, which writes no result
+``trn_cbt_cut``                              CBT of the active set point and of set point 1, with and without a
+                                             Vref sweep, cut at the first and the twelfth CS point by ABORT and
+                                             in the CS sweep by a deadline programmed before the start: every
+                                             stored code of the rank unchanged, word 7 included
 ``trn_err_start``, ``trn_abort``             refused starts run nothing, and an abort ends a start at a point
                                              boundary with no error
+``trn_cbt_cs_cut``                           CBT of the active set point and of set point 1, with and without a
+                                             Vref sweep, cut at a random CS point by an abort and by a deadline,
+                                             which leaves ca, cs and vref_ca unchanged
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
 ``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
                                              limit confirmed by the next round, bad counts and clamping, one
@@ -306,6 +313,12 @@ Test                                         Content
 ``trn_sr_round``                             a round while a rank is in self-refresh leaves it out, and its exit
                                              brings a round of its own
 ``trn_withdraw``                             the controller withdraws its acknowledge in a training window
+``trn_withdraw_traffic``                     a read-eye start whose acknowledge is withdrawn 8 to 55 cycles after
+                                             the unit's first command, with controller reads and writes on both
+                                             channels after the window: no command or enable of the unit at the
+                                             PHY after the first cycle with the acknowledge low other than the
+                                             enables of its commands up to that cycle, the controller's group
+                                             passed from the second cycle, and every controller read checked
 ``trn_fc_withdraw``                          a frequency change withdrawn at several points returns to the old
                                              set point
 ``trn_reset_traffic``                        a reset of the unit alone under traffic with tracking running, and
@@ -325,6 +338,20 @@ Test                                         Content
 ``trn_write_gap``                            back-to-back writes resumed at the release of a round whose offset
                                              passes the threshold, and a switch requested while an offset is
                                              pending, with the model's write-code rule on (T6)
+``trn_gap_writes``                           a write every third cycle on both channels, rows kept open and each
+                                             window acknowledged 4 cycles after its request, a 40 ps step of
+                                             every die and a round, for ``GAP_TIMEOUT`` 8 to 90: every die's
+                                             offset at the ports, under the writes, ``GAP_TIMEOUT`` + 600 cycles
+                                             after the ROUND event
+``trn_gap_reads``                            a read every third cycle with tDQSCK drifting one way, for
+                                             ``GAP_TIMEOUT`` 8, 24, 41, 64 and 90: the read DQS and gate codes
+                                             follow the model within three codes under the reads
+``trn_osc_switch``, ``trn_osc_switch_far``   with no drift and every wr_dq code at 0x80, a round at set point 1
+                                             followed 0 to 12 cycles after its window by a change to set point
+                                             0, whose ``OSC_RUN`` is 533 (800 in the second row) against 256:
+                                             each lane's code at the ports of both set points is 0x80 plus the
+                                             offset of D before the round or of the round's own measurement,
+                                             and no OSC_LIMIT is raised
 ``trn_sr_step``                              a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
                                              with the codes after the confirming round and writes throughout (T7)
 ``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
@@ -366,11 +393,12 @@ Rows                                         Content
                                              specification, code window against a store model with random delays
 ``trn_cmd_*``                                the command engine and comparator together, with operations,
                                              read-eye and write-eye points, samples, a full expectation FIFO,
-                                             timeouts, reset and random operations
+                                             timeouts, reset, halts in mid-point and random operations
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
-                                             minimum width, never passing, CA, edges early, missing and
-                                             saturated, Vref choice, code step, read DQS split, abort, reset and
-                                             random steps, each against a reference function
+                                             minimum width, never passing, CA, CA results kept for the CS sweep,
+                                             edges early, missing and saturated, Vref choice, code step, read
+                                             DQS split, abort, reset and random steps, each against a reference
+                                             function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
                                              resets, offsets and clamps, references, read steps and moves, loads
@@ -382,15 +410,18 @@ Rows                                         Content
 ``trk_osc_*``, ``trk_div``                   the divider against a reference, measured delays, bad counts, the
                                              limit with candidates, confirmation and the first measurement,
                                              threshold, untracked dies, x16 and byte mode, two dies, base rounds,
-                                             clamping, aborts and steady drift
-``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, and pending work
-                                             dropped and the drift state held during a frequency change
+                                             clamping, aborts, steady drift, and a round whose arithmetic meets
+                                             a frequency change
+``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, an offset held off
+                                             the outputs by unbroken writes, and pending work dropped and the
+                                             drift state held during a frequency change
 ``trk_step_clamp``, ``trk_moves``,           refused steps at a clamp, drift sums from the store's moves, and the
 ``trk_rank_reset``                           rank state through a reset of the unit
 ``trk_sr_*``, ``trk_sp_change``              rank state and requests after an exit, and a change of set point
                                              under pending steps
-``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, cut and
-                                             withdrawn windows, votes during ownership
+``trk_vote*``, ``trk_step_*``                vote loops, steps in gaps and in read-step windows, a step held off
+                                             the outputs by unbroken reads, cut and withdrawn windows, votes
+                                             during ownership
 ``trk_mc_reset``, ``trk_unit_reset``         resets of the controller and of the unit in mid-round and with
                                              steps pending
 ``trk_interval``, ``trk_requests``           the round interval and its restarts, requests merged into a round
@@ -457,8 +488,10 @@ window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err
                             the acknowledge                            ``trn_err_trk_deadline`` (``window of``
                                                                        lines)
 read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
-                            window requested                           ``trk_wr_gap``, ``trk_wr_window`` and
-                                                                       ``trn_read_windows``
+                            window requested                           ``trk_step_held``, ``trk_wr_gap``,
+                                                                       ``trk_wr_window``, ``trk_wr_held``,
+                                                                       ``trn_read_windows``, ``trn_gap_writes``
+                                                                       and ``trn_gap_reads``
 write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``
                             write-eye centre once a round's offsets    (exact against the reference), ``sys_*``
                             are applied                                (``write_accuracy_*``, ``tracking_rounds``)
@@ -466,7 +499,7 @@ tracking accuracy after a   write codes as above plus the drift since  ``trn_idl
 switch                      the last round, read DQS and gate codes    ``trn_track_accuracy`` (``accuracy:`` line),
                             one code plus one loop step of the set     ``sys_random`` and ``sys_wr_offset``
                             point where they last stepped              (``switch_write_*``, ``switch_accuracy_*``)
-withdrawal                  owner back by the second cycle after the   not measured by a test yet
+withdrawal                  owner back by the second cycle after the   ``trn_withdraw_traffic``
                             acknowledge falls
 code window access          ``WIN_BUSY`` low within 256 cycles         not measured yet. The benches wait up to
                                                                        400 cycles.

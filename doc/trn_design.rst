@@ -82,7 +82,8 @@ Interface                  From, to                 Contents
 ``fly_trn_own_if``         sequencer, mux           ``take`` from the sequencer, the owner and both sides' rest flags
                                                     from the mux
 ``fly_trn_op_if`` x2       sequencer, engines       one operation (MRW, MRR, MPC, primitive or point) with step, set
-                                                    point, chip select and operand, ready and done
+                                                    point, chip select and operand, ready and done, and the halt of
+                                                    a withdrawal
 ``fly_trn_bus_if`` x2      engines, mux             the unit's command group, primitive, write data and mask, read
                                                     enable
 ``fly_trn_exp_if`` x2      engines, comparators     one expectation per data or sample transfer, pushed with its
@@ -90,8 +91,8 @@ Interface                  From, to                 Contents
 ``fly_trn_rd_if`` x2       mux, comparators         returning beats that belong to the unit, their DMI, and samples
 ``fly_trn_res_if`` x2      comparators, sequencer,  point result (pass bit per channel bit, timeout), MRR result with
                            eye finder, tracker      rank and mode register, idle
-``fly_trn_eye_if``         sequencer, eye finder    step set-up, points, busy and done, chosen Vrefs, the single-code
-                                                    result of each channel for the CS sweep
+``fly_trn_eye_if``         sequencer, eye finder    step set-up with its keep flags, points, busy and done, chosen
+                                                    Vrefs, the single-code result of each channel for the CS sweep
 ``fly_trn_code_if`` x2     eye finder or tracker,   one code write (a code, a reference, an offset or a read step),
                            store                    ready, and a clamp report in the next cycle
 ``fly_trn_trial_if``       sequencer, store         swept code, field and rank, receive Vref under test, held CA code
@@ -135,7 +136,7 @@ and comparators are idle, drops ``take``, waits for the owner to return and drop
 deadline counter is loaded with ``TRN_DEADLINE`` or ``TRK_DEADLINE`` while the request waits and counts from the
 acknowledge. At the deadline the window is cut, which stops the runner, and then drains as above. A falling
 acknowledge is taken as a withdrawal in the same cycle. ``take`` follows the acknowledge combinationally, so the
-owner returns at the next edge.
+owner returns at the next edge, and the engines are halted in that cycle.
 
 Sequencer
 ---------
@@ -180,7 +181,7 @@ latencies of the target.
 
 A cut (deadline, withdrawal or abort) or a comparator timeout stops the task wherever it is. The sweep and the
 oscillator round are stopped, operations not yet taken by the engines are dropped, and an operation already
-taken runs to its end. A PLL handshake in progress is finished, because it cannot be withdrawn, and a
+taken runs to its end, except at a withdrawal, which ends it at once. A PLL handshake in progress is finished, because it cannot be withdrawn, and a
 command-bus training that has moved the PLL moves it home before the task reports its end.
 
 Sweeps
@@ -238,6 +239,11 @@ after a change of set point. The LFSR of the write data restarts from ``LFSR_SEE
 five 32-bit words per write cycle. Each command that returns data or a sample pushes an expectation to the
 comparator with its kind, rank, mode register or CBT pattern, and first and last marks of the point.
 
+A halt ends the operation in the cycle it is seen, and no command or expectation follows. The enables of the
+commands already issued stay in the delay lines, so their data returns and drains through the comparator. A
+point cut short pushed no last mark, so it reports no result, and the first mark of the next point clears the
+comparator's tallies.
+
 Comparators
 -----------
 
@@ -269,6 +275,11 @@ write and sends them to the store, one per cycle, lowest slot first. For the rea
 smallest centre of its passing bits and each rd_dq the difference. Failing bits and edgeless lanes write nothing
 and set the lane's error bit. The finder also keeps the chosen Vrefs and the eye widths, and the centre found for
 the single code of each channel, which the runner holds on the CA code during the CS sweep.
+
+CBT writes ca and vref_ca with cs at the end of its CS sweep. The CA sweep is started with ``keep``, so the
+finder keeps its code and Vref of each channel instead of loading the writer. The CS sweep is started with
+``add_kept`` and loads them into slots ahead of its own. An abort or any other start drops them, so a CBT step
+cut before the end of its CS sweep writes nothing.
 
 Code store and RAM wrapper
 --------------------------
@@ -332,17 +343,22 @@ D and the die's d0 go through ``fly_trn_offset`` with ``CODE_SCALE`` of the acti
 compared with the write offset in use. One that differs by the threshold or more becomes the die's pending write
 offset, and one within it drops a pending one, which is older. A BASE round writes M as d0 instead. A confirming
 round is requested when a round that made a candidate ends. The whole pipeline holds while a frequency change
-runs, and a result that meets a frequency change, a fill or the controller's reset on its way is dropped.
+runs. The divider takes ``OSC_PS`` from a register loaded when the round starts, because a change can load
+another set point while the dies wait. An offset result that meets a frequency change, a fill or the
+controller's reset on its way is dropped.
 
 The vote loops keep a signed saturating counter and a pending step for each channel, rank, lane and loop (read
 DQS and gate), 16 in all, and beside them the pending write offset of each of the eight dies. A crossing of the
 threshold makes a step pending, and one in the other direction cancels it. The items are offered to the store
 round robin: a read step only while no read burst is in flight on its channel, a write offset or a BASE
-reference only while no write burst is. An item pending for ``GAP_TIMEOUT`` cycles raises the step-window
-request, and the step window applies every item pending at its start. Votes are counted only while the
+reference only while no write burst is. An item that the store has taken is marked as held until a cycle
+with no burst or command of its kind on its channel, because the store keeps the old tracked codes until then.
+An item pending or held for ``GAP_TIMEOUT`` cycles raises the step-window request, and the step window ends
+when every item pending or held at its start has reached the outputs. Votes are counted only while the
 controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
 loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
-old set point's codes.
+old set point's codes. The held marks are cleared by the same events except turning a loop off, because a step
+that the store has taken still has to reach the outputs.
 
 Every move that the store reports (an applied step or a re-centring result) is multiplied by ``CODE_PS`` of the
 active set point in a stage of its own and added to its loop's sum, saturated to the signed 16-bit range. The

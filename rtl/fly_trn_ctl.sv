@@ -50,6 +50,7 @@ module fly_trn_ctl
   logic            win_granted;
   logic            win_open;
   logic            win_cut;
+  logic            win_halt;
   logic            win_idle;
   logic            err_deadline;
   logic            err_withdraw;
@@ -109,6 +110,7 @@ module fly_trn_ctl
   logic [MA_W-1:0]                  op_ma;
   logic [NUM_CH-1:0][OP_W-1:0]      op_operand;
   prim_e                            op_prim;
+  logic                             op_halt;
   logic [NUM_CH-1:0]                op_ready;
   logic [NUM_CH-1:0]                op_done;
   logic [NUM_CH-1:0]                engine_idle;
@@ -124,6 +126,8 @@ module fly_trn_ctl
   logic [GAP_W-1:0]                 sw_t_vref;
   logic                             sw_recenter;
   logic                             sw_final;
+  logic                             sw_keep;
+  logic                             sw_add_kept;
   logic                             sw_busy;
   logic                             sw_done;
   logic                             sw_timeout;
@@ -154,6 +158,7 @@ module fly_trn_ctl
     assign op[c].ma      = op_ma;
     assign op[c].operand = op_operand[c];
     assign op[c].prim    = op_prim;
+    assign op[c].halt    = op_halt;
     assign op_ready[c]   = op[c].ready;
     assign op_done[c]    = op[c].done;
 
@@ -228,6 +233,7 @@ module fly_trn_ctl
     .granted      (win_granted),
     .open         (win_open),
     .cut          (win_cut),
+    .halt         (win_halt),
     .idle         (win_idle),
     .err_deadline (err_deadline),
     .err_withdraw (err_withdraw)
@@ -314,6 +320,8 @@ module fly_trn_ctl
     .sw_t_vref     (sw_t_vref),
     .sw_recenter   (sw_recenter),
     .sw_final      (sw_final),
+    .sw_keep       (sw_keep),
+    .sw_add_kept   (sw_add_kept),
     .sw_busy       (sw_busy),
     .sw_done       (sw_done),
     .sw_timeout    (sw_timeout),
@@ -388,6 +396,7 @@ module fly_trn_ctl
     .rst_n      (rst_n),
     .allow      (win_open),
     .flush      (iss_flush),
+    .halt       (win_halt),
     .go         (iss_go),
     .mask       (iss_mask),
     .kind       (iss_kind),
@@ -409,6 +418,7 @@ module fly_trn_ctl
     .op_ma      (op_ma),
     .op_operand (op_operand),
     .op_prim    (op_prim),
+    .op_halt    (op_halt),
     .op_ready   (op_ready),
     .op_done    (op_done),
     .engine_idle(engine_idle)
@@ -479,6 +489,10 @@ module fly_trn_ctl
   // re-centring: the sweep range from the tracked codes, the moves from the trained deskew
   assign eye.recenter    = sw_recenter;
   assign eye.final_sweep = sw_final;
+
+  // cbt: the ca sweep's results wait for the cs sweep
+  assign eye.keep     = sw_keep;
+  assign eye.add_kept = sw_add_kept;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_rd_dq
     assign eye.rd_dq[c] = codes.active[c][task_rank].rd_dq;
