@@ -136,7 +136,8 @@ and comparators are idle, drops ``take``, waits for the owner to return and drop
 deadline counter is loaded with ``TRN_DEADLINE`` or ``TRK_DEADLINE`` while the request waits and counts from the
 acknowledge. At the deadline the window is cut, which stops the runner, and then drains as above. A falling
 acknowledge is taken as a withdrawal in the same cycle. ``take`` follows the acknowledge combinationally, so the
-owner returns at the next edge, and the engines are halted in that cycle.
+owner returns at the next edge. The engines are halted in the next cycle from a register, which keeps the
+acknowledge off their issue path.
 
 Sequencer
 ---------
@@ -239,10 +240,11 @@ after a change of set point. The LFSR of the write data restarts from ``LFSR_SEE
 five 32-bit words per write cycle. Each command that returns data or a sample pushes an expectation to the
 comparator with its kind, rank, mode register or CBT pattern, and first and last marks of the point.
 
-A halt ends the operation in the cycle it is seen, and no command or expectation follows. The enables of the
-commands already issued stay in the delay lines, so their data returns and drains through the comparator. A
-point cut short pushed no last mark, so it reports no result, and the first mark of the next point clears the
-comparator's tallies.
+A halt ends the operation in the cycle it is seen. It comes a cycle after the withdrawal, when the owner has
+already returned, so it also takes back the command, expectation and enable pair issued in the cycle before,
+which the PHY never saw. The enables of the earlier commands stay in the delay lines, so their data returns and
+drains through the comparator. A point cut short pushed no last mark, so it reports no result, and the first
+mark of the next point clears the comparator's tallies.
 
 Comparators
 -----------

@@ -79,6 +79,10 @@ module fly_trn_cmd
   logic                                  nxt_op_end;
   logic                                  gap_ok;
   logic                                  issue;
+  logic                                  cmd_valid_q;
+  cmd_e                                  cmd_q;
+  prim_e                                 prim_q;
+  logic                                  exp_valid_q;
   logic     [    RANK_W-1:0]             cs_rank;
   logic     [      CA_W-1:0]             point_pattern;
 
@@ -284,6 +288,13 @@ module fly_trn_cmd
   assign issue = running && gap_ok && !nxt_none && !(nxt_exp && exp.full) && !(nxt_rd && rd_clash)
       && !halt;
 
+  // A halt comes in the cycle after the withdrawal, when the owner has already returned, so the command
+  // and expectation of the cycle before never reached the phy and are taken back.
+  assign bus.cmd_valid = cmd_valid_q && !halt;
+  assign bus.cmd       = halt ? CMD_NOP : cmd_q;
+  assign bus.prim      = halt ? PRIM_NONE : prim_q;
+  assign exp.valid     = exp_valid_q && !halt;
+
   // sequencing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,13 +351,13 @@ module fly_trn_cmd
   // command and expectation outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bus.cmd_valid <= 1'b0;
-      bus.cmd       <= CMD_NOP;
-      bus.prim      <= PRIM_NONE;
+      cmd_valid_q   <= 1'b0;
+      cmd_q         <= CMD_NOP;
+      prim_q        <= PRIM_NONE;
       bus.cs        <= '0;
       bus.ma        <= '0;
       bus.op        <= '0;
-      exp.valid     <= 1'b0;
+      exp_valid_q   <= 1'b0;
       exp.kind      <= EXP_ECHO;
       exp.pattern   <= '0;
       exp.rank      <= '0;
@@ -354,13 +365,13 @@ module fly_trn_cmd
       exp.first     <= 1'b0;
       exp.last      <= 1'b0;
     end else begin
-      bus.cmd_valid <= issue;
-      bus.cmd       <= issue ? nxt_cmd : CMD_NOP;
-      bus.prim      <= issue ? nxt_prim : PRIM_NONE;
+      cmd_valid_q   <= issue;
+      cmd_q         <= issue ? nxt_cmd : CMD_NOP;
+      prim_q        <= issue ? nxt_prim : PRIM_NONE;
       bus.cs        <= issue ? current.cs : '0;
       bus.ma        <= issue ? nxt_ma : '0;
       bus.op        <= issue ? nxt_op : '0;
-      exp.valid     <= issue && nxt_exp;
+      exp_valid_q   <= issue && nxt_exp;
       exp.kind      <= nxt_kind;
       exp.pattern   <= nxt_pattern;
       exp.rank      <= cs_rank;
@@ -380,6 +391,7 @@ module fly_trn_cmd
       .clk      (clk),
       .rst_n    (rst_n),
       .insert   (issue && nxt_rd),
+      .cancel   (halt),
       .delay    (current.rden),
       .fire_next(),
       .en       (rd_en),
@@ -398,6 +410,7 @@ module fly_trn_cmd
       .clk      (clk),
       .rst_n    (rst_n),
       .insert   (issue && nxt_wr),
+      .cancel   (halt),
       .delay    (current.wrlat),
       .fire_next(wr_fire_next),
       .en       (wr_en),

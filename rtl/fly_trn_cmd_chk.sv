@@ -233,9 +233,9 @@ module fly_trn_cmd_chk
   a_exp_room :
   assert property (exp_valid |-> !full_q);
 
-  // no command or expectation from the cycle after a halt until the next op
+  // no command or expectation from a halt until the next op
   a_halt_quiet :
-  assert property (halted_q |-> !cmd_valid && !exp_valid);
+  assert property (op_halt || halted_q |-> !cmd_valid && !exp_valid);
 
   // simple ops push at most one expectation
   a_single :

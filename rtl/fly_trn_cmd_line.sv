@@ -4,6 +4,7 @@ module fly_trn_cmd_line
   input  logic             clk,
   input  logic             rst_n,
   input  logic             insert,
+  input  logic             cancel,
   input  logic [LAT_W-1:0] delay,
   output logic             fire_next,
   output logic             en,
@@ -18,6 +19,14 @@ module fly_trn_cmd_line
   logic [LEN-1:0] line_add;
   logic           start;
   logic           second_q;
+  logic           en_q;
+
+  // the insert of the cycle before, which cancel takes back
+  logic             insert_q;
+  logic [LAT_W-1:0] delay_q;
+  logic [  LEN-1:0] kill;
+  logic             kill_now;
+  logic [  LEN-1:0] live;
 
   // an insert in cycle d puts the first enable cycle at d + 1 + delay
   always_comb begin
@@ -38,19 +47,35 @@ module fly_trn_cmd_line
     end
   end
 
-  assign start     = line_q[0] || (insert && delay == '0);
-  assign fire_next = start || second_q;
+  // at a delay of 0 the taken-back pair has already started, and no other pair shares its cycles
+  assign kill_now = cancel && insert_q && delay_q == '0;
+
+  always_comb begin
+    kill = '0;
+    if (cancel && insert_q && delay_q != '0) begin
+      kill[delay_q-1'b1] = 1'b1;
+    end
+  end
+
+  assign live      = line_q & ~kill;
+  assign start     = live[0] || (insert && delay == '0);
+  assign fire_next = start || (second_q && !kill_now);
   assign pending   = (line_q != '0) || second_q;
+  assign en        = en_q && !kill_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       line_q   <= '0;
       second_q <= 1'b0;
-      en       <= 1'b0;
+      en_q     <= 1'b0;
+      insert_q <= 1'b0;
+      delay_q  <= '0;
     end else begin
-      line_q   <= (line_q >> 1) | line_add;
+      line_q   <= (live >> 1) | line_add;
       second_q <= start;
-      en       <= fire_next;
+      en_q     <= fire_next;
+      insert_q <= insert;
+      delay_q  <= delay;
     end
   end
 

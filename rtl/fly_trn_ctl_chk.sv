@@ -109,9 +109,10 @@ module fly_trn_ctl_chk
     assert property (op_done[c] |-> op_waiting[c]);
   end
 
-  // the engines are halted only in the first cycle of a withdrawal
+  // the engines are halted only in the cycle after the first cycle of a withdrawal
   a_halt_withdrawn :
-  assert property (op_halt |-> !own_take && !(mc_phyupd_ack && mc_rst_n) && (op_valid == '0));
+  assert property (past_valid && op_halt |-> !own_take && (op_valid == '0)
+      && !$past(mc_phyupd_ack && mc_rst_n));
 
   // frequency change: complete is low only between start and completion
   a_complete_fall :

@@ -46,6 +46,7 @@ module fly_trn_ctl_win
   logic                    expired_q;
   logic [GUARD_W-1:0]      guard_q;
   logic                    cut_q;
+  logic                    halt_q;
   logic                    ack_ok;
   logic                    held;
   logic                    withdraw;
@@ -63,11 +64,14 @@ module fly_trn_ctl_win
       state_q      <= W_IDLE;
       guard_q      <= '0;
       cut_q        <= 1'b0;
+      halt_q       <= 1'b0;
       err_deadline <= 1'b0;
       err_withdraw <= 1'b0;
     end else begin
       err_deadline <= 1'b0;
       err_withdraw <= 1'b0;
+      // registered to keep the acknowledge off the engines' issue path
+      halt_q       <= withdraw;
 
       if (!want) begin
         cut_q <= 1'b0;
@@ -169,7 +173,7 @@ module fly_trn_ctl_win
   assign granted       = held;
   assign open          = (state_q == W_OPEN) && ack_ok && own_owner && !cut_q && !expired_q;
   assign cut           = cut_q;
-  assign halt          = withdraw;
+  assign halt          = halt_q;
   assign idle          = (state_q == W_IDLE) && !cut_q;
 
 endmodule

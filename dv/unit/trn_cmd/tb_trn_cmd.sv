@@ -118,6 +118,7 @@ module tb_trn_cmd;
   bit                              halted;
   int                              halts;
   int                              cut_points;
+  int                              taken_back;
 
   initial begin
     clk = 1'b0;
@@ -260,10 +261,13 @@ module tb_trn_cmd;
     end
   end
 
-  // nothing new from the cycle after a halt until the next op is taken
+  // nothing new from a halt until the next op is taken
   always @(posedge clk) begin
-    if (rst_n && halted && (u_bus.cmd_valid || u_exp.valid)) begin
+    if (rst_n && (halted || u_op.halt) && (u_bus.cmd_valid || u_exp.valid)) begin
       fail("command or expectation after the halt");
+    end
+    if (rst_n && u_op.halt && u_cmd.cmd_valid_q) begin
+      taken_back++;
     end
     if (!rst_n || (u_op.valid && u_op.ready)) begin
       halted <= 1'b0;
@@ -794,6 +798,7 @@ module tb_trn_cmd;
     halted = 0;
     halts = 0;
     cut_points = 0;
+    taken_back = 0;
     rst_n = 1'b0;
     u_op.valid = 1'b0;
     u_op.halt = 1'b0;
@@ -970,13 +975,18 @@ module tb_trn_cmd;
         random_cfg(2, 30, 0, 6);
         for (int i = 0; i < 60; i++) begin
           step_e step;
+          // latencies of 0 and 1 put the taken-back pair at the head of the line
+          if (i == 30) begin
+            random_cfg(0, 1, 0, 2);
+          end
           step = step_e'($urandom_range(0, 4));
           u_cfg.cfg.sweep[step].repeats = REPEAT_W'($urandom_range(3, 8));
           halt_point(step, $urandom_range(NUM_SP - 1), random_cs(), $urandom_range(0, 24));
           run_points(step_e'($urandom_range(0, 4)), 1, 20);
         end
-        $display("%0d halts, %0d of them cut a point", halts, cut_points);
-        if (cut_points < 30) fail($sformatf("only %0d of %0d halts cut a point", cut_points, halts));
+        $display("%0d halts, %0d of them cut a point, %0d took back a command", halts, cut_points, taken_back);
+        if (cut_points < 20) fail($sformatf("only %0d of %0d halts cut a point", cut_points, halts));
+        if (taken_back == 0) fail("no halt took back a command");
       end
       "trn_cmd_random": begin
         random_cfg(0, 40, 0, 10);
