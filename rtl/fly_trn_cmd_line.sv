@@ -26,7 +26,6 @@ module fly_trn_cmd_line
   logic [LAT_W-1:0] delay_q;
   logic [  LEN-1:0] kill;
   logic             kill_now;
-  logic [  LEN-1:0] live;
 
   // an insert in cycle d puts the first enable cycle at d + 1 + delay
   always_comb begin
@@ -57,9 +56,8 @@ module fly_trn_cmd_line
     end
   end
 
-  assign live      = line_q & ~kill;
-  assign start     = live[0] || (insert && delay == '0);
-  assign fire_next = start || (second_q && !kill_now);
+  assign start     = line_q[0] || (insert && delay == '0);
+  assign fire_next = (start && !kill[0]) || (second_q && !kill_now);
   assign pending   = (line_q != '0) || second_q;
   assign en        = en_q && !kill_now;
 
@@ -71,8 +69,8 @@ module fly_trn_cmd_line
       insert_q <= 1'b0;
       delay_q  <= '0;
     end else begin
-      line_q   <= (live >> 1) | line_add;
-      second_q <= start;
+      line_q   <= ((line_q & ~kill) >> 1) | line_add;
+      second_q <= start && !kill[0];
       en_q     <= fire_next;
       insert_q <= insert;
       delay_q  <= delay;
