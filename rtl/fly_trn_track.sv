@@ -25,7 +25,8 @@ module fly_trn_track
   localparam int TIMER_W = INTERVAL_W + INTERVAL_UNIT_LOG2;
   localparam int DIE_W = $clog2(NUM_CH * NUM_RANKS * LANES);
   localparam int PRODUCT_W = MOVE_W + PS_W + 1;
-  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int NEAR_W = PS_W + 1;
+  localparam int SUM_W = NEAR_W + 1;
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'((1 << (PS_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] SUM_MIN = -SUM_W'(1 << (PS_W - 1));
 
@@ -97,6 +98,7 @@ module fly_trn_track
   logic [      PS_W-1:0]                                      sum_read;
   logic                                                       sum_forward;
   logic [      PS_W-1:0]                                      sum_before_q;
+  logic                                                       product_near;
   logic signed [ SUM_W-1:0]                                   sum;
   logic [      PS_W-1:0]                                      sum_sat;
   logic [    NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][PS_W-1:0]  e_rd_q;
@@ -331,11 +333,16 @@ module fly_trn_track
     sum_before_q   <= sum_forward ? sum_sat : sum_read;
   end
 
+  // A product outside the signed NEAR_W range saturates the sum whatever the old sum is, so the add is
+  // only NEAR_W + 1 bits wide and the wide product decides the clamp beside it.
+  assign product_near = product_q[PRODUCT_W-1:NEAR_W-1] == '0 || product_q[PRODUCT_W-1:NEAR_W-1] == '1;
   assign sum = $signed({{(SUM_W - PS_W) {sum_before_q[PS_W-1]}}, sum_before_q})
-      + $signed({product_q[PRODUCT_W-1], product_q});
+      + $signed({product_q[NEAR_W-1], product_q[NEAR_W-1:0]});
 
   always_comb begin
-    if (sum > SUM_MAX) begin
+    if (!product_near) begin
+      sum_sat = product_q[PRODUCT_W-1] ? PS_W'(SUM_MIN) : PS_W'(SUM_MAX);
+    end else if (sum > SUM_MAX) begin
       sum_sat = PS_W'(SUM_MAX);
     end else if (sum < SUM_MIN) begin
       sum_sat = PS_W'(SUM_MIN);
