@@ -23,10 +23,16 @@ list_rows() {
 
 # the system rows are the longest, so they start first
 list_rows dv/sys_tb/list.txt || exit 1
-# top-level rows: name seed [plusargs]
+# top-level rows: name seed [SIZES=pnr] [plusargs]
+# SIZES=pnr runs the bench on a copy of the rtl with the reduced sizes of the layout, made once here before any
+# row starts and reported as name@pnr
+pnr_tb="$build/sizes_pnr/tb.f"
 if [ -f dv/tests/list.txt ]; then
   grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
-    echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
+    case " ${args:-} " in
+      *" SIZES=pnr "*) echo "$name@pnr $seed $pnr_tb tb_top $(echo " $args " | sed 's/ SIZES=pnr / /')" >> "$rows" ;;
+      *) echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows" ;;
+    esac
   done
 fi
 for list in dv/unit/list.txt dv/trn_tb/list.txt; do
@@ -34,6 +40,16 @@ for list in dv/unit/list.txt dv/trn_tb/list.txt; do
 done
 # xargs joins a line that ends in a blank to the next one
 sed -i 's/[[:space:]]*$//' "$rows"
+# ONLY, a regular expression, keeps the rows whose name it matches in whole
+if [ -n "${ONLY:-}" ]; then
+  grep -E "^($ONLY) " "$rows" > "$rows.only" || true
+  mv "$rows.only" "$rows"
+fi
+if grep -q "^[^ ]*@pnr " "$rows"; then
+  bash syn/pnr/sizes.sh "$build/sizes_pnr" > /dev/null || exit 1
+  sed "s|^-f rtl/fly_top.f\$|-f $build/sizes_pnr/fly_top.f|" dv/tb/tb.f > "$pnr_tb"
+  grep -q "sizes_pnr/fly_top.f" "$pnr_tb" || { echo "no rtl file list in dv/tb/tb.f"; exit 1; }
+fi
 if [ ! -s "$rows" ]; then
   echo "no tests listed"
   exit 1
@@ -41,11 +57,12 @@ fi
 
 run_one() {
   local name=$1 seed=$2 flist=$3 top=$4
+  local test=${name%@pnr}
   shift 4
   local log="$out/${name}_${seed}.log"
-  timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$name" "$@" > "$log" 2>&1
+  timeout 900 $sim -f "$flist" --top "$top" --seed "$seed" +TEST="$test" "$@" > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && grep -q "TEST $name PASSED" "$log"; then
+  if [ $rc -eq 0 ] && grep -q "TEST $test PASSED" "$log"; then
     echo "PASS $name $seed"
   else
     echo "FAIL $name $seed rc=$rc"
