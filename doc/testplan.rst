@@ -202,6 +202,42 @@ pdx, srx               a power-down or self-refresh exit of the probe's rank aft
 no_refresh_or_mrr      none of the above
 ====================== =================================================================================
 
+Rule checks
+-----------
+
+The rows below each hold one rule of the interface specification against the input that shows it. The
+high-priority row measures its unloaded latency as the best of three runs of the same read on the idle
+controller and decides on the bound of `High-priority bound`_.
+
+================================== ===========================================================================
+Test                               Content
+================================== ===========================================================================
+``hp_2k_bank_conflict``            per-bank refresh, one rank, every port keeping 24 one-chunk best-effort
+                                   reads and writes open to other rows of bank 3 on both channels, and 40
+                                   2 KB high-priority reads of one row of bank 3 from port 1, one at a time
+                                   (``hp_2k_bank_conflict_latency``)
+``phyupd_request_falls``           the PHY-update request dropped 1 to 6 cycles before the acknowledge of an
+                                   idle controller would rise, and at random points under traffic. The
+                                   acknowledge must not rise after a cycle with the request low.
+``refresh_interval_after_switch``  all-bank refresh of idle ranks at MR4 scale x1, switches between every
+                                   pair of set points. The first expiry after the swap-marked MR13 must come
+                                   ``refi`` of the new set point later, counted from ``REF_STATUS`` debt and
+                                   the REFab commands.
+``postpone_low``                   ``POSTPONE_MAX`` of 0 and of 1, traffic and two switches
+``two_ranks_off``                  two idle ranks in per-bank mode, ``TWO_RANKS`` cleared 1 to 12 cycles
+                                   before the next REFpb of rank 1 is due, then traffic to rank 0
+``reset_owed_reads``               a two-cycle reset with 30 reads open while the PHY, which keeps its own
+                                   reset, returns the beats it owes, then initialization and data checked
+``q_status_counts``                traffic off, six high-priority reads queued on channel 1 and three writes
+                                   on channel 0, ``Q_STATUS`` read against its field layout
+================================== ===========================================================================
+
+A row whose arguments contain ``SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
+of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
+once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict`` and ``q_status_counts`` run at
+both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example
+``ONLY='hp_2k_bank_conflict(@pnr)?'``.
+
 Cover points
 ------------
 

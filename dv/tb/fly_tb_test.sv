@@ -377,6 +377,7 @@ module fly_tb_test
   `include "fly_tb_tests_regress.svh"
   `include "fly_tb_tests_review.svh"
   `include "fly_tb_tests_cover.svh"
+  `include "fly_tb_tests_corner.svh"
 
   // main
 
