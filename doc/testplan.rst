@@ -232,7 +232,7 @@ Test                               Content
                                    on channel 0, ``Q_STATUS`` read against its field layout
 ================================== ===========================================================================
 
-A row whose arguments contain ``SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
+A row whose arguments contain ``+SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
 of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
 once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict`` and ``q_status_counts`` run at
 both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example

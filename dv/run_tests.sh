@@ -23,14 +23,14 @@ list_rows() {
 
 # the system rows are the longest, so they start first
 list_rows dv/sys_tb/list.txt || exit 1
-# top-level rows: name seed [SIZES=pnr] [plusargs]
-# SIZES=pnr runs the bench on a copy of the rtl with the reduced sizes of the layout, made once here before any
+# top-level rows: name seed [+SIZES=pnr] [plusargs]
+# +SIZES=pnr runs the bench on a copy of the rtl with the reduced sizes of the layout, made once here before any
 # row starts and reported as name@pnr
 pnr_tb="$build/sizes_pnr/tb.f"
 if [ -f dv/tests/list.txt ]; then
   grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
     case " ${args:-} " in
-      *" SIZES=pnr "*) echo "$name@pnr $seed $pnr_tb tb_top $(echo " $args " | sed 's/ SIZES=pnr / /')" >> "$rows" ;;
+      *" +SIZES=pnr "*) echo "$name@pnr $seed $pnr_tb tb_top $(echo " $args " | sed 's/ +SIZES=pnr / /')" >> "$rows" ;;
       *) echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows" ;;
     esac
   done
