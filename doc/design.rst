@@ -274,7 +274,9 @@ stays pending until a recovery script ends.
 The PHY handshake unit starts a handshake only when ``phy_init_complete`` is high and ``phy_ctrlupd_ack`` is
 low, waiting in a state of its own under the same timeout as the steps. The PHY may still be finishing a
 request withdrawn by a reset, so the PHY inputs are sampled in reset as well, and the first cycle after reset
-sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low.
+sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low. The PHY-update handshake reads
+``phy_phyupd_req`` from the port rather than from its registered copy, so a request that falls in the cycle
+before the acknowledge is due is not acknowledged.
 
 The registers take APB read data at the end of the setup phase into a register that drives ``prdata`` and is
 cleared after the access phase. The address decode and the write rules are registered in the same cycle, and

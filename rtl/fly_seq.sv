@@ -300,7 +300,7 @@ module fly_seq
     .open         (phy_open),
     .init_complete(init_complete_q),
     .ctrlupd_ack  (ctrlupd_ack_q),
-    .phyupd_req   (phyupd_req_q),
+    .phyupd_req   (phy_phyupd_req),
     .init_start   (init_start_q),
     .init_freq    (init_freq_q),
     .ctrlupd_req  (ctrlupd_req_q),

@@ -17,7 +17,7 @@ module fly_seq_phy
   output logic                    timed_out,
   output logic                    open,
 
-  // phy, inputs registered by the caller
+  // phy, init_complete and ctrlupd_ack registered by the caller
   input  logic            init_complete,
   input  logic            ctrlupd_ack,
   input  logic            phyupd_req,
@@ -58,6 +58,8 @@ module fly_seq_phy
   assign at_rest  = init_complete && !ctrlupd_ack;
   assign first_op = (state_q == P_REST) ? open_op_q : op;
 
+  // The phy may withdraw its update request at any time before the acknowledge, so phyupd_req
+  // comes straight from the port. A registered copy would raise the acknowledge a cycle late.
   always_comb begin
     unique case (first_op)
       PHY_FREQ:    first_step = P_FREQ_TAKE;

@@ -246,6 +246,20 @@ module tb_seq;
     end
   end
 
+  // the acknowledge may rise only after a cycle in which the request was high
+  logic phyupd_req_seen;
+  logic phyupd_ack_seen;
+  int   phyupd_acks;
+
+  always @(posedge clk) begin
+    if (rst_n && phy_phyupd_ack && !phyupd_ack_seen) begin
+      phyupd_acks++;
+      if (!phyupd_req_seen) fail("phy_phyupd_ack raised after phy_phyupd_req fell");
+    end
+    phyupd_req_seen <= phy_phyupd_req;
+    phyupd_ack_seen <= phy_phyupd_ack;
+  end
+
   // request port monitor
   int rsp_count;
   int rsp_abort_count;
@@ -461,6 +475,7 @@ module tb_seq;
     phy_phyupd_req    = 1'b0;
     phyupd_cycles     = 6;
     phyupd_count      = 0;
+    phyupd_acks       = 0;
     init_no_answer    = 0;
     init_no_finish    = 0;
     ctrlupd_no_answer = 0;

@@ -523,6 +523,40 @@ task automatic test_phyupd();
   check_status(0, 0, 0);
 endtask
 
+// a request withdrawn just before the script reaches the acknowledge is never acknowledged
+task automatic test_phyupd_withdrawn();
+  int latency;
+  int acks;
+  setup();
+  run_init();
+
+  // acknowledge time with the request held
+  phyupd_count = 0;
+  @(posedge clk);
+  phy_phyupd_req <= 1'b1;
+  latency = 0;
+  do begin
+    @(posedge clk);
+    latency++;
+  end while (!phy_phyupd_ack);
+  wait (!phy_phyupd_ack);
+  wait_idle();
+
+  // the same script with the request dropped one to five cycles before that time
+  for (int early = 1; early <= 5; early++) begin
+    acks = phyupd_acks;
+    @(posedge clk);
+    phy_phyupd_req <= 1'b1;
+    repeat (latency - early) @(posedge clk);
+    phy_phyupd_req <= 1'b0;
+    wait_idle();
+    repeat (4) @(posedge clk);
+    if (phy_phyupd_ack) fail("phy_phyupd_ack high after the script ended");
+    $display("request dropped %0d cycles early: %0d acknowledge", early, phyupd_acks - acks);
+  end
+  check_status(0, 0, 0);
+endtask
+
 // timeouts, requests that need no script, queued events
 task automatic test_timeout();
   logic [31:0] status;
@@ -683,6 +717,7 @@ task automatic run_test(input string name);
     "seq_poll":         test_poll();
     "seq_hold":         test_hold();
     "seq_phyupd":       test_phyupd();
+    "seq_phyupd_withdrawn": test_phyupd_withdrawn();
     "seq_timeout":      test_timeout();
     "seq_reset":        test_reset();
     "seq_reset_phyupd": test_reset_phyupd();
