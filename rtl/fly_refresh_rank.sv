@@ -152,8 +152,9 @@ module fly_refresh_rank
   end
 
   // interval timer, stopped in self-refresh
-  // The count is cut to the new interval as soon as a hotter rate shortens it, so a
-  // rate change never waits out the old, longer interval.
+  // A reload takes the interval of this cycle, not interval_q, because the timing bank
+  // changes in the cycle that ends the interval at a set-point change. The count is cut
+  // to the new interval as soon as a hotter rate shortens it.
   assign timer_run    = enable && !sr_q && !seen_srx;
   assign timer_expire = timer_run && ((timer_q <= INTERVAL_W'(1)) || interval_end);
 
@@ -161,12 +162,12 @@ module fly_refresh_rank
     if (!rst_n) begin
       timer_q <= '0;
     end else if (!enable || seen_srx) begin
-      timer_q <= interval_q;
+      timer_q <= interval_scaled;
     end else if (timer_run) begin
       if ((timer_q <= INTERVAL_W'(1)) || interval_end) begin
-        timer_q <= interval_q;
-      end else if (timer_q > interval_q) begin
-        timer_q <= interval_q;
+        timer_q <= interval_scaled;
+      end else if (timer_q > interval_scaled) begin
+        timer_q <= interval_scaled;
       end else begin
         timer_q <= timer_q - INTERVAL_W'(1);
       end

@@ -820,6 +820,63 @@ module tb_refresh;
     check(overdue_count == 0, "no overdue");
   endtask
 
+  // a set-point change to a longer interval: the next expiry is a full new interval after the change
+  task automatic sp_swap(int sp, int interval, output int first, output int second);
+    int debt_last;
+    int start;
+    @(posedge clk);
+    #1;
+    cfg_if.active_sp = 2'(sp);
+    if (cfg_if.cfg.ref_per_bank) cfg_if.tim.refi_pb = 16'(interval);
+    else cfg_if.tim.refi = 16'(interval);
+    start     = cycle;
+    debt_last = debt_exact(0);
+    first     = -1;
+    second    = -1;
+    while ((second < 0) && (cycle - start < 4 * REFI)) begin
+      cycles(1);
+      if (debt_exact(0) > debt_last) begin
+        if (first < 0) first = cycle - start;
+        else second = cycle - start;
+      end
+      debt_last = debt_exact(0);
+    end
+  endtask
+
+  task automatic test_sp_interval(bit per_bank);
+    int first;
+    int second;
+    int slow;
+    $display("-- set-point change to a longer interval, %s", per_bank ? "per-bank" : "all-bank");
+    reset_dut();
+    cfg_if.cfg.ref_per_bank = per_bank;
+    slow = per_bank ? REFI_PB * 2 : REFI;
+    if (per_bank) cfg_if.tim.refi_pb = 16'(slow);
+    start_traffic();
+
+    // full credit first, so that the expiries below are never paid
+    for (int n = 0; (n < 20 * REFI) && (debt_exact(0) > -2); n++) cycles(1);
+    check(debt_exact(0) == -2, "full credit before the changes");
+    busy[0]       = 1'b1;
+    banks_busy[0] = '1;
+    cycles(slow / 2);
+    sp_swap(2, slow / 4, first, second);
+    check(first == 1, $sformatf("expiry at the change to set point 2 (cycle %0d)", first));
+    check(second == 1 + slow / 4, $sformatf("next expiry at cycle %0d, expected %0d", second, 1 + slow / 4));
+    cycles(slow / 8);
+    sp_swap(0, slow, first, second);
+    check(first == 1, $sformatf("expiry at the change to set point 0 (cycle %0d)", first));
+    check(second == 1 + slow, $sformatf("next expiry at cycle %0d, expected %0d", second, 1 + slow));
+    cycles(3);
+    sp_swap(1, slow / 2, first, second);
+    check(first == 1, $sformatf("expiry at the change to set point 1 (cycle %0d)", first));
+    check(second == 1 + slow / 2, $sformatf("next expiry at cycle %0d, expected %0d", second, 1 + slow / 2));
+    sp_swap(0, slow, first, second);
+    check(second == 1 + slow, $sformatf("next expiry at cycle %0d, expected %0d", second, 1 + slow));
+    busy          = '0;
+    banks_busy    = '0;
+  endtask
+
   // cycles from rank 0 reaching its postpone limit to its next REFab
   task automatic limit_to_refab(int limit, output int delay);
     int count;
@@ -960,6 +1017,8 @@ module tb_refresh;
       "refresh_random": test_random();
       "refresh_switch_wait": test_switch_wait(1'b0);
       "refresh_sp_change": test_sp_change();
+      "refresh_sp_interval": test_sp_interval(1'b0);
+      "refresh_sp_interval_pb": test_sp_interval(1'b1);
       "refresh_switch_wait_pb": test_switch_wait(1'b1);
       "refresh_poll_yield": test_poll_yield(1'b0);
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
@@ -981,6 +1040,8 @@ module tb_refresh;
         test_poll_yield(1'b0);
         test_poll_yield(1'b1);
         test_sp_change();
+        test_sp_interval(1'b0);
+        test_sp_interval(1'b1);
         test_hp_defer();
         test_hp_excess();
       end
