@@ -208,7 +208,9 @@ refreshes, then the rest in round robin, so an unforced poll never stands in fro
 rank. Power-down entry keeps its place ahead of refresh that is not forced. A forced refresh is held until
 the scheduler takes it, but only while its rank still offers a forced candidate, so one raised by a switch
 wait does not outlive the wait. A forced poll is picked again every cycle and can give way to a forced
-refresh, because an MRR can wait long for the data bus under a stream of writes.
+refresh, because an MRR can wait long for the data bus under a stream of writes. The pick is registered, and
+its request is masked with the enable of the picked rank, so a rank turned off by ``DEV.TWO_RANKS`` gets no
+command in the cycle after the write.
 
 In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
 half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the

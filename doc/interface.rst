@@ -694,7 +694,9 @@ Refresh and power
 -----------------
 
 Refresh, MR4 polling and power management start when ``CTRL.TRAFFIC_EN`` is first set after reset, so the
-initialization script has the device to itself. Clearing the bit later does not stop them.
+initialization script has the device to itself. Clearing the bit later does not stop them. Clearing
+``DEV.TWO_RANKS`` stops them for rank 1 at once, and the refresh unit requests no command of rank 1 from the
+cycle after the write.
 
 Refresh
 ~~~~~~~

@@ -252,6 +252,7 @@ module fly_refresh
       .cand_owed  (cand_owed),
       .in_pd      (rank_pd),
       .in_sr      (rank_sr),
+      .rank_enable(rank_enable),
       .req_ack    (refr.req_ack),
       .req_valid  (refr.req_valid),
       .req_cmd    (refr.req_cmd),

@@ -10,6 +10,7 @@ module fly_refresh_arb
     input  logic [NUM_RANKS-1:0]             cand_owed,
     input  logic [NUM_RANKS-1:0]             in_pd,
     input  logic [NUM_RANKS-1:0]             in_sr,
+    input  logic [NUM_RANKS-1:0]             rank_enable,
     input  logic                             req_ack,
     output logic                             req_valid,
     output cmd_e                             req_cmd,
@@ -100,7 +101,8 @@ module fly_refresh_arb
     end
   end
 
-  assign req_valid  = valid_q;
+  // the pick is a cycle old, so a rank turned off by DEV.TWO_RANKS in that cycle is masked here
+  assign req_valid  = valid_q && rank_enable[rank_q];
   assign req_cmd    = cmd_q;
   assign req_rank   = rank_q;
   assign req_bank   = bank_q;

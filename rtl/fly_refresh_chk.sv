@@ -37,6 +37,8 @@ module fly_refresh_chk
   logic        [          7:0]                limits_q;
   logic        [          7:0]                limits_qq;
   logic                                       limits_steady;
+  logic        [NUM_RANKS-1:0]                rank_enable_q;
+  logic        [   RANK_W-1:0]                req_rank_q;
   logic        [NUM_RANKS-1:0]                pd_q;
   logic        [NUM_RANKS-1:0]                sr_q;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp_q;
@@ -44,6 +46,8 @@ module fly_refresh_chk
 
   // history
   always_ff @(posedge clk) begin
+    rank_enable_q <= rank_enable;
+    req_rank_q    <= req_rank;
     pd_q          <= rank_pd;
     sr_q          <= rank_sr;
     bank_hp_q     <= bank_hp;
@@ -67,7 +71,7 @@ module fly_refresh_chk
     end
   end
 
-  // a ready channel has no rank within one unit of the limit
+  // a ready channel has no rank within one unit of the limit, all taken a cycle back as switch_ok is
   always_comb begin
     switch_top = $signed(DEBT_W'(postpone_limit)) - DEBT_W'(2);
     if (switch_top < -$signed(DEBT_W'(pullin_limit))) begin
@@ -75,7 +79,7 @@ module fly_refresh_chk
     end
     any_near_limit = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (rank_enable[r] && !sr_q[r] && (debt_q[r] > switch_top)) begin
+      if (rank_enable_q[r] && !sr_q[r] && (debt_q[r] > switch_top)) begin
         any_near_limit = 1'b1;
       end
     end
@@ -95,7 +99,7 @@ module fly_refresh_chk
       req_rank
   ) && $stable(
       req_bank
-  )) || power_moved_q);
+  )) || power_moved_q || !rank_enable[req_rank_q]);
 
   a_gap_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n)

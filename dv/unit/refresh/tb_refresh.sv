@@ -32,6 +32,7 @@ module tb_refresh;
   int                    ack_delay;
   int                    wait_count;
   logic                  hold_ack;
+  logic     [NUM_RANKS-1:0] hold_rank;
   logic                  gate_unforced;
   int                    gap_credit;
   logic                  broadcast_late;
@@ -89,7 +90,7 @@ module tb_refresh;
 
   always_comb begin
     ref_if.req_ack = 1'b0;
-    if (ref_if.req_valid && !hold_ack && !script_valid) begin
+    if (ref_if.req_valid && !hold_ack && !hold_rank[ref_if.req_rank] && !script_valid) begin
       if (ref_if.req_forced) begin
         ref_if.req_ack = 1'b1;
       end else if (gate_unforced) begin
@@ -336,6 +337,7 @@ module tb_refresh;
   task automatic reset_dut();
     rst_n                   = 1'b0;
     hold_ack                = 1'b0;
+    hold_rank               = '0;
     gate_unforced           = 1'b0;
     gap_credit              = 0;
     status_if.switch_wait   = 1'b0;
@@ -877,6 +879,58 @@ module tb_refresh;
     banks_busy    = '0;
   endtask
 
+  // traffic enable with a postpone limit of 0 or 1, the lowest the register takes
+  task automatic test_switch_ok_start();
+    for (int limit = 0; limit <= 1; limit++) begin
+      $display("-- switch readiness at the start of refresh, postpone limit %0d", limit);
+      reset_dut();
+      cfg_if.cfg.postpone_max = 4'(limit);
+      cfg_if.cfg.pullin_max   = 4'd2;
+      cycles(12);
+      check(status_if.switch_ok === 1'b1, "switch_ok before refresh starts");
+      start_traffic();
+      cycles(REFI * 3);
+      check(overdue_count == 0, "no overdue");
+    end
+  endtask
+
+  // no rank-1 command from the refresh unit once TWO_RANKS is cleared
+  task automatic test_rank_off(bit forced);
+    int waited;
+    $display("-- second rank turned off, %s request", forced ? "forced" : "unforced");
+    reset_dut();
+    cfg_if.cfg.two_ranks    = 1'b1;
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    if (forced) begin
+      cfg_if.cfg.postpone_max = 4'd1;
+      busy[1]                 = 1'b1;
+      banks_busy[1]           = '1;
+      hold_rank[1]            = 1'b1;
+    end
+    start_traffic();
+    waited = 0;
+    while (!(ref_if.req_valid && (ref_if.req_rank == 1) && (ref_if.req_forced == forced))
+           && (waited < 8 * REFI)) begin
+      cycles(1);
+      waited++;
+    end
+    check(waited < 8 * REFI, "rank-1 request seen");
+    if (forced) cycles(2);
+    cfg_if.cfg.two_ranks = 1'b0;
+    clear_counts();
+    cycles(2);
+    hold_rank = '0;
+    cycles(REFI * 3);
+    check(refab_count[1] == 0 && mrr_count[1] == 0 && pde_count[1] == 0 && sre_count[1] == 0,
+          "no rank-1 command after the change");
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check(refpb_count[1][b] == 0, $sformatf("no rank-1 REFpb to bank %0d after the change", b));
+    end
+    check(refpb_count[0][0] > 0, "rank 0 still refreshed");
+    busy       = '0;
+    banks_busy = '0;
+  endtask
+
   // cycles from rank 0 reaching its postpone limit to its next REFab
   task automatic limit_to_refab(int limit, output int delay);
     int count;
@@ -1019,6 +1073,9 @@ module tb_refresh;
       "refresh_sp_change": test_sp_change();
       "refresh_sp_interval": test_sp_interval(1'b0);
       "refresh_sp_interval_pb": test_sp_interval(1'b1);
+      "refresh_switch_ok_start": test_switch_ok_start();
+      "refresh_rank_off": test_rank_off(1'b0);
+      "refresh_rank_off_forced": test_rank_off(1'b1);
       "refresh_switch_wait_pb": test_switch_wait(1'b1);
       "refresh_poll_yield": test_poll_yield(1'b0);
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
@@ -1042,6 +1099,9 @@ module tb_refresh;
         test_sp_change();
         test_sp_interval(1'b0);
         test_sp_interval(1'b1);
+        test_switch_ok_start();
+        test_rank_off(1'b0);
+        test_rank_off(1'b1);
         test_hp_defer();
         test_hp_excess();
       end
