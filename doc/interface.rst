@@ -27,7 +27,8 @@ there during command-bus training.
 Queued and in-flight transactions are dropped by reset, so the AXI masters must be reset with the controller.
 DRAM contents are lost. In the first cycle after ``rst_n`` rises every AXI port and the APB port accept
 transfers. ``dram_reset_n`` stays low until a sequencer script raises it. Transactions wait in the queues
-until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset.
+until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset. Read data that it
+returns after the reset for a ``phy_rddata_en`` raised before it is dropped.
 
 Reset during a PHY handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

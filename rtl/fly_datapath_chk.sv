@@ -3,7 +3,8 @@ module fly_datapath_chk
 #(
   parameter int TAG_DEPTH = 16,
   localparam int TIME_W = 9,
-  localparam int SPAN = 2 ** TIME_W
+  localparam int SPAN = 2 ** TIME_W,
+  localparam int OWED_W = 256
 ) (
   input logic                          clk,
   input logic                          rst_n,
@@ -29,6 +30,9 @@ module fly_datapath_chk
   logic [NUM_CH-1:0][SPAN-1:0] expect_rddata_valid_q;
   logic [NUM_CH-1:0][SPAN-1:0] expect_fwd_q;
   logic [NUM_CH-1:0]           wrdata_odd_q;
+  logic [       7:0]           en_rdlat_q            [NUM_CH][SPAN];
+  logic [NUM_CH-1:0][OWED_W-1:0] owed_q;
+  logic [NUM_CH-1:0]           owed_only;
   logic [TIME_W-1:0]           wr_at;
   logic [TIME_W-1:0]           rd_at;
   logic [TIME_W-1:0]           ret_at;
@@ -63,6 +67,8 @@ module fly_datapath_chk
           expect_rddata_en_q[c][rd_at+1'b1] <= 1'b1;
           expect_rddata_valid_q[c][ret_at] <= 1'b1;
           expect_rddata_valid_q[c][ret_at+1'b1] <= 1'b1;
+          en_rdlat_q[c][rd_at] <= rdlat;
+          en_rdlat_q[c][rd_at+1'b1] <= rdlat;
         end
         if (issue_fwd[c]) begin
           expect_fwd_q[c][ret_at] <= 1'b1;
@@ -73,6 +79,22 @@ module fly_datapath_chk
         end
       end
     end
+  end
+
+  // The phy keeps its own reset, so a beat for an enable raised before a reset still comes
+  // rdlat after it. These beats are kept here with bit 0 due in the current cycle, through
+  // the reset and without one, and are allowed but not required.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      owed_q[c] <= {1'b0, owed_q[c][OWED_W-1:1]};
+      if (rst_n && phy_rddata_en[c] && (en_rdlat_q[c][cycle_q] != '0)) begin
+        owed_q[c][en_rdlat_q[c][cycle_q]-1'b1] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_owed
+    assign owed_only[c] = owed_q[c][0] && !expect_rddata_valid_q[c][cycle_q];
   end
 
   // submodule state is reached by upward names from the bound instance (g_ch, g_port)
@@ -132,7 +154,7 @@ module fly_datapath_chk
 
     a_rddata_valid_due :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phy_rddata_valid[c] |-> expect_rddata_valid_q[c][cycle_q]);
+      phy_rddata_valid[c] |-> expect_rddata_valid_q[c][cycle_q] || owed_q[c][0]);
 
     a_rddata_valid_missing :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,7 +162,12 @@ module fly_datapath_chk
 
     a_rddata_valid_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phy_rddata_valid[c] |-> g_ch[c].u_rret.head_valid && !g_ch[c].u_rret.head_fwd);
+      phy_rddata_valid[c] && !owed_only[c] |-> g_ch[c].u_rret.head_valid && !g_ch[c].u_rret.head_fwd);
+
+    // an owed beat must find the tag fifo empty, or it would be taken for a later read
+    a_owed_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phy_rddata_valid[c] && owed_only[c] |-> !g_ch[c].u_rret.head_valid);
 
     a_fwd_copy_time :
     assert property (@(posedge clk) disable iff (!rst_n)

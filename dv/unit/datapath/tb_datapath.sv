@@ -151,6 +151,9 @@ module tb_datapath;
   wr_expect_t                      wr_expect      [   NUM_CH] [        $];
   logic         [  AXI_DATA_W-1:0] phy_return     [   NUM_CH] [        $];
   int unsigned                     phy_return_at  [   NUM_CH] [        $];
+  // beats the phy still owes after a controller reset, since it keeps its own reset
+  int unsigned                     phy_owed_at    [   NUM_CH] [        $];
+  int unsigned                     n_owed;
   mrr_expect_t                     mrr_expect     [   NUM_CH] [        $];
 
   // settings of the running phase
@@ -498,6 +501,15 @@ module tb_datapath;
     end
   endtask
 
+  task automatic phy_owed(int c);
+    if (phy_owed_at[c].size() != 0 && phy_owed_at[c][0] == cycle) begin
+      void'(phy_owed_at[c].pop_front());
+      phy_rddata_valid[c] = 1'b1;
+      phy_rddata[c] = random_word();
+      if (rst_n) n_owed++;
+    end
+  endtask
+
   task automatic check_mrr(int c);
     if (mrr_valid[c]) begin
       if (mrr_expect[c].size() == 0) begin
@@ -595,9 +607,15 @@ module tb_datapath;
   endtask
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        phy_rddata_valid[c] = 1'b0;
+        phy_owed(c);
+      end
+    end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         phy_model(c);
+        phy_owed(c);
         check_mrr(c);
         free_entries(c);
         drive_beat(c);
@@ -645,6 +663,21 @@ module tb_datapath;
     rst_n = 1'b1;
   endtask
 
+  // reset with the phy out of it: the beats it owes for enables already raised still come
+  task automatic reset_phy_kept(int cycles);
+    @(posedge clk);
+    #1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      phy_owed_at[c] = phy_return_at[c];
+    end
+    rst_n = 1'b0;
+    idle_inputs();
+    clear_model();
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
   task automatic set_timing(int wrlat, int rddata_en, int rdlat);
     timing_t tim;
     tim = '0;
@@ -682,6 +715,7 @@ module tb_datapath;
     cycle = 0;
     errors = 0;
     traffic_on = 0;
+    n_owed = 0;
     pct_write = 40;
     pct_read = 60;
     pct_beat = 80;
@@ -692,6 +726,26 @@ module tb_datapath;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    if (test_name == "datapath_reset_owed") begin
+      // reads in flight with long latencies, a two-cycle reset, and the owed beats after it
+      set_timing(5, 4, 20);
+      pct_write = 0;
+      pct_read  = 100;
+      traffic_on = 1;
+      repeat (400) @(posedge clk);
+      reset_phy_kept(2);
+      traffic_on = 0;
+      repeat (40) @(posedge clk);
+      if (phy_owed_at[0].size() != 0 || phy_owed_at[1].size() != 0) fail("owed beats not returned");
+      if (n_owed < 20) fail($sformatf("only %0d owed beats after the reset", n_owed));
+      pct_write = 40;
+      pct_read  = 60;
+      run_phase("after_owed", 2000);
+      if (errors == 0) $display("TEST %s PASSED", test_name);
+      else $display("TEST %s FAILED with %0d errors", test_name, errors);
+      $finish;
+    end
 
     // test-plan profile
     run_phase("profile", 3000);
