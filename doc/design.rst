@@ -208,7 +208,9 @@ refreshes, then the rest in round robin, so an unforced poll never stands in fro
 rank. Power-down entry keeps its place ahead of refresh that is not forced. A forced refresh is held until
 the scheduler takes it, but only while its rank still offers a forced candidate, so one raised by a switch
 wait does not outlive the wait. A forced poll is picked again every cycle and can give way to a forced
-refresh, because an MRR can wait long for the data bus under a stream of writes.
+refresh, because an MRR can wait long for the data bus under a stream of writes. The pick is registered, and
+its request is masked with the enable of the picked rank, so a rank turned off by ``DEV.TWO_RANKS`` gets no
+command in the cycle after the write.
 
 In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
 half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the
@@ -274,7 +276,9 @@ stays pending until a recovery script ends.
 The PHY handshake unit starts a handshake only when ``phy_init_complete`` is high and ``phy_ctrlupd_ack`` is
 low, waiting in a state of its own under the same timeout as the steps. The PHY may still be finishing a
 request withdrawn by a reset, so the PHY inputs are sampled in reset as well, and the first cycle after reset
-sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low.
+sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low. The PHY-update handshake reads
+``phy_phyupd_req`` from the port rather than from its registered copy, so a request that falls in the cycle
+before the acknowledge is due is not acknowledged.
 
 The registers take APB read data at the end of the setup phase into a register that drives ``prdata`` and is
 cleared after the access phase. The address decode and the write rules are registered in the same cycle, and

@@ -27,7 +27,8 @@ there during command-bus training.
 Queued and in-flight transactions are dropped by reset, so the AXI masters must be reset with the controller.
 DRAM contents are lost. In the first cycle after ``rst_n`` rises every AXI port and the APB port accept
 transfers. ``dram_reset_n`` stays low until a sequencer script raises it. Transactions wait in the queues
-until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset.
+until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset. Read data that it
+returns after the reset for a ``phy_rddata_en`` raised before it is dropped.
 
 Reset during a PHY handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -694,7 +695,9 @@ Refresh and power
 -----------------
 
 Refresh, MR4 polling and power management start when ``CTRL.TRAFFIC_EN`` is first set after reset, so the
-initialization script has the device to itself. Clearing the bit later does not stop them.
+initialization script has the device to itself. Clearing the bit later does not stop them. Clearing
+``DEV.TWO_RANKS`` stops them for rank 1 at once, and the refresh unit requests no command of rank 1 from the
+cycle after the write.
 
 Refresh
 ~~~~~~~
