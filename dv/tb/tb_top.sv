@@ -253,38 +253,6 @@ module tb_top;
     );
   end
 
-  // the phy model drops its transfers at a controller reset, but a phy that keeps its own reset returns the read
-  // beats it owes; with phy_returns_owed set, those beats reach the controller from its reset on
-  logic [NUM_CH-1:0]                    model_rddata_valid;
-  logic [NUM_CH-1:0][AXI_DATA_W-1:0]    model_rddata;
-  logic                                 phy_returns_owed = 1'b0;
-  logic                                 owed_window = 1'b0;
-  logic [NUM_CH-1:0][31:0]              rddata_en_history = '0;
-  int                                   owed_beats;
-
-  always @(posedge clk) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      rddata_en_history[ch] <= {rddata_en_history[ch][30:0], phy_rddata_en[ch] === 1'b1};
-    end
-    if (!phy_returns_owed) owed_window <= 1'b0;
-    else if (!rst_n) owed_window <= 1'b1;
-  end
-
-  always_comb begin
-    int latency;
-    latency = sp_rdlat[phy_sp] < 1 ? 1 : int'(sp_rdlat[phy_sp]);
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      phy_rddata_valid[ch] = owed_window ? rddata_en_history[ch][latency-1] : model_rddata_valid[ch];
-      phy_rddata[ch] = owed_window ? '0 : model_rddata[ch];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (owed_window) begin
-      for (int ch = 0; ch < NUM_CH; ch++) owed_beats += int'(phy_rddata_valid[ch]);
-    end
-  end
-
   // phy and dram
   logic [NUM_CH-1:0]                    dev_cmd_valid;
   logic [NUM_CH-1:0][3:0]               dev_cmd;
@@ -336,6 +304,38 @@ module tb_top;
   always_comb tim_now = tim_bank[phy_clock_sp];
   assign tim_dram = profile(0);
 
+  // the phy model drops its transfers at a controller reset, but a phy that keeps its own reset returns the read
+  // beats it owes; with phy_returns_owed set, those beats reach the controller from its reset on
+  logic [NUM_CH-1:0]                    model_rddata_valid;
+  logic [NUM_CH-1:0][AXI_DATA_W-1:0]    model_rddata;
+  logic                                 phy_returns_owed = 1'b0;
+  logic                                 owed_window;
+  logic [NUM_CH-1:0][31:0]              rddata_en_history;
+  int                                   owed_beats;
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      rddata_en_history[ch] <= {rddata_en_history[ch][30:0], phy_rddata_en[ch] === 1'b1};
+    end
+    if (!phy_returns_owed) owed_window <= 1'b0;
+    else if (!rst_n) owed_window <= 1'b1;
+  end
+
+  always_comb begin
+    int latency;
+    latency = sp_rdlat[phy_sp] < 1 ? 1 : int'(sp_rdlat[phy_sp]);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      phy_rddata_valid[ch] = owed_window === 1'b1 ? rddata_en_history[ch][latency-1] : model_rddata_valid[ch];
+      phy_rddata[ch] = owed_window === 1'b1 ? '0 : model_rddata[ch];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (owed_window === 1'b1) begin
+      for (int ch = 0; ch < NUM_CH; ch++) owed_beats += int'(phy_rddata_valid[ch]);
+    end
+  end
+
   phy_model u_phy (
     .clk              (clk),
     .rst_n            (phy_rst_n),
@@ -356,7 +356,7 @@ module tb_top;
     .phy_wrdata_mask  (phy_wrdata_mask),
     .phy_rddata_en    (phy_rddata_en),
     .phy_rddata_valid (model_rddata_valid),
-    .phy_rddata       (phy_rddata),
+    .phy_rddata       (model_rddata),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
