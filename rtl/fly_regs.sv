@@ -23,6 +23,8 @@ module fly_regs
   localparam int DEBT_W = 4;
   localparam int RDQ_CNT_W = RDQ_IDX_W + 1;
   localparam int WRQ_CNT_W = WRQ_IDX_W + 1;
+  localparam int QS_RD_W = 6;
+  localparam int QS_WR_W = 5;
   localparam logic [APB_ADDR_W-1:0] TBANK_END = REG_TBANK0 + APB_ADDR_W'(NUM_SP) * REG_TBANK_STEP;
 
   // reset map: COL0..5 = 1..6, BANK0..2 = 7..9, ROW0..15 = 10..25, RANK = 26, ROW16..17 = 27..28,
@@ -129,6 +131,11 @@ module fly_regs
   logic                                             unused_apb;
 
   assign unused_apb = ^{pstrb, pprot};
+
+  // Q_STATUS fields keep their places at every queue depth
+  if ((RDQ_CNT_W > QS_RD_W) || (WRQ_CNT_W > QS_WR_W)) begin : g_bad_queue_depth
+    $error("fly_regs: a queue count does not fit its Q_STATUS field");
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_status
     assign debt[c]        = status[c].debt;
@@ -244,7 +251,14 @@ module fly_regs
         REG_IRQ_ENABLE: read_data = {27'd0, irq_enable_q};
         REG_Q_STATUS: begin
           read_data = {
-            3'd0, wrq_count[1], 3'd0, wrq_count[0], 2'd0, rdq_count[1], 2'd0, rdq_count[0]
+            3'd0,
+            QS_WR_W'(wrq_count[1]),
+            3'd0,
+            QS_WR_W'(wrq_count[0]),
+            2'd0,
+            QS_RD_W'(rdq_count[1]),
+            2'd0,
+            QS_RD_W'(rdq_count[0])
           };
         end
         REG_ID: read_data = FLY_ID;
