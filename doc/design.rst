@@ -139,6 +139,18 @@ The pick stage also masks candidates by these rules:
   eligibility stage shows its rank awake and free of rank timers. Each write would restart tWTR, so a write
   stream could otherwise hold the MRR back until the stream ends.
 * An unforced refresh-unit request waits while a high-priority request is queued on its rank.
+* A best-effort ACT or PRE waits while its bank is marked for a high-priority burst, over-age entries
+  included, even during an age escape.
+
+A high-priority burst of several chunks reaches a channel queue in groups, as its reorder slots free, so for
+some cycles none of its entries may be queued. Each channel queue therefore marks, per port, every bank that a
+high-priority chunk of the port's current burst has entered. It clears the port's marks when the burst's last
+chunk enters this queue, or while that chunk waits in the chunk register for the other channel, since every
+earlier chunk has then entered. The chunk register carries a flag for the last chunk of a burst. The rule
+masks hold the marks one cycle longer, because they show the last chunk's entry a cycle after the queue clears
+them. A marked bank also counts as a bank with a queued high-priority request for the refresh unit, the
+unforced refresh rule and the idle close. Note that a master holding ``rready`` low under a high-priority burst
+keeps its marks, so best-effort ACTs and PREs to those banks wait until R moves again.
 
 The rule masks are registered from the eligibility stage, so they show an entry's needs two cycles after the
 queue does. The pick stage covers that window for a high-priority entry with the rules below, in which
@@ -174,7 +186,9 @@ and an over-age write is ready, the write count reaches ``WR_HI`` or no read is 
 ready or, with no promoted write ready, when a high-priority read is ready, or when no over-age write is ready
 and either an over-age read is ready or the write count is at or below ``WR_LO`` with reads ready. After 16
 high-priority CAS in a row while an unblocked over-age entry waits, an age escape lets over-age entries go
-ahead of high-priority CAS until a best-effort CAS issues or no unblocked over-age entry is left.
+ahead of high-priority CAS until a best-effort CAS issues or no unblocked over-age entry is left. An over-age
+entry whose ACT or PRE waits for a marked bank neither starts nor keeps an escape, because the escape would
+not release it.
 
 Every command, whether from traffic, the refresh unit or the sequencer, passes one timing checker with
 counters per bank, per rank and per channel, loaded from the active timing bank with the derate adders added

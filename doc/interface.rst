@@ -720,7 +720,9 @@ In per-bank mode each bank is refreshed once per round of eight. An owed REFpb t
 a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,
 but never while a high-priority request is queued for the rank. A forced REFpb takes such a bank if there is
 one, else a bank without a queued high-priority request, else any bank not refreshed in this round. A REFab
-and a self-refresh exit start a new round.
+and a self-refresh exit start a new round. A high-priority read counts as queued on a bank from the entry of
+its first chunk there until its last chunk has entered a channel queue, also while none of its chunks is
+queued.
 
 MR4 polling
 ~~~~~~~~~~~

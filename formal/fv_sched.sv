@@ -20,6 +20,7 @@ module fv_sched
   input wrq_entry_t [WRQ_DEPTH-1:0]          wr_entry,
   input logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older,
   input logic       [WRQ_IDX_W:0]            wr_count,
+  input logic       [NUM_RANKS-1:0][NUM_BANKS-1:0] rd_hp_keep,
   input logic       [RDQ_DEPTH-1:0][RDQ_IDX_W-1:0] rd_key,
   input logic       [WRQ_DEPTH-1:0][WRQ_IDX_W-1:0] wr_key,
 
@@ -116,6 +117,7 @@ module fv_sched
   assign u_qs.wr_entry = wr_entry;
   assign u_qs.wr_older = wr_older;
   assign u_qs.wr_count = wr_count;
+  assign u_qs.rd_hp_keep = rd_hp_keep;
 
   // refresh and sequencer inputs, the latency proofs keeping per-bank refresh
   // and polls only

@@ -224,6 +224,7 @@ module fly_axi_fe_lane
       rd_chunk.addr <= map_daddr;
       rd_chunk.slot <= slot_idx[map_ch];
       rd_chunk.hp   <= (LANE != 0);
+      rd_chunk.last <= last_chunk;
     end
   end
 

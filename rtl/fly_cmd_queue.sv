@@ -22,6 +22,7 @@ module fly_cmd_queue
   // port requests
   logic [NUM_PORTS-1:0][NUM_LANES-1:0] rd_req;
   rd_chunk_t [NUM_PORTS-1:0][NUM_LANES-1:0] rd_cand;
+  logic [NUM_PORTS-1:0] hp_last;
   logic [NUM_PORTS-1:0] wr_ask;
   logic [NUM_PORTS-1:0] wr_req;
   wr_beat_t [NUM_PORTS-1:0] beat;
@@ -77,6 +78,7 @@ module fly_cmd_queue
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
       assign rd_req[p][l] = chunk[p].rd_valid[l] && (chunk[p].rd_chunk[l].ch == CH_W'(CH));
     end
+    assign hp_last[p] = chunk[p].rd_valid[LANE_HP] && chunk[p].rd_chunk[LANE_HP].last;
     assign wr_ask[p] = chunk[p].wr_valid && (chunk[p].wr_beat.ch == CH_W'(CH));
     assign wr_req[p] = wr_ask[p] && (!chunk[p].wr_beat.first || !(&wr_busy));
   end
@@ -149,6 +151,32 @@ module fly_cmd_queue
           ins_slot = ins_slot | rd_cand[p][l].slot;
         end
       end
+    end
+  end
+
+  // banks of high-priority bursts
+  // A long burst enters in groups as its reorder slots free, so between groups none of
+  // its entries may be queued. Each port marks the banks its burst has entered here until
+  // the burst's last chunk enters a queue, which keeps the scheduler's holds on the row.
+  logic [NUM_PORTS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep_q;
+  logic [NUM_PORTS-1:0] hp_keep_end;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_keep
+    assign hp_keep_end[p] = hp_last[p] && (rd_gnt[p][LANE_HP] || (rd_cand[p][LANE_HP].ch != CH_W'(CH)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || hp_keep_end[p]) begin
+        hp_keep_q[p] <= '0;
+      end else if (rd_gnt[p][LANE_HP]) begin
+        hp_keep_q[p][rd_cand[p][LANE_HP].addr.rank][rd_cand[p][LANE_HP].addr.bank] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    qs.rd_hp_keep = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      qs.rd_hp_keep = qs.rd_hp_keep | hp_keep_q[p];
     end
   end
 

@@ -15,6 +15,10 @@ module fly_cmd_queue_chk
   input logic      [NUM_PORTS-1:0]                wr_gnt,
   input logic      [NUM_PORTS-1:0]                wr_ask,
 
+  // banks of high-priority bursts still entering
+  input logic [NUM_PORTS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep,
+  input logic [NUM_PORTS-1:0]                               hp_keep_end,
+
   // entries
   input logic       [RDQ_DEPTH-1:0]                rd_valid,
   input rdq_entry_t [RDQ_DEPTH-1:0]                rd_entry,
@@ -240,6 +244,29 @@ module fly_cmd_queue_chk
     assert property (wr_live[k] |-> wr_age_ok[k]);
   end
 
+  // burst marks
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_keep
+    logic [NUM_RANKS-1:0][NUM_BANKS-1:0] entering;
+    logic [NUM_RANKS-1:0][NUM_BANKS-1:0] entering_q;
+    logic [NUM_RANKS-1:0][NUM_BANKS-1:0] keep_q;
+    logic                                set_q;
+
+    always_comb begin
+      entering = '0;
+      entering[rd_cand[p][LANE_HP].addr.rank][rd_cand[p][LANE_HP].addr.bank] = 1'b1;
+    end
+
+    always_ff @(posedge clk) begin
+      entering_q <= entering;
+      keep_q     <= hp_keep[p];
+      set_q      <= rd_gnt[p][LANE_HP] && !hp_keep_end[p];
+    end
+
+    // cleared once the last chunk has entered a queue, raised only for an entering chunk's bank
+    assert property (hp_keep_end[p] |=> hp_keep[p] == '0);
+    assert property ((hp_keep[p] & ~keep_q) != '0 |-> set_q && ((hp_keep[p] & ~keep_q) == entering_q));
+  end
+
 endmodule
 
 bind fly_cmd_queue fly_cmd_queue_chk #(
@@ -254,6 +281,8 @@ bind fly_cmd_queue fly_cmd_queue_chk #(
   .beat        (beat),
   .wr_gnt      (wr_gnt),
   .wr_ask      (wr_ask),
+  .hp_keep     (hp_keep_q),
+  .hp_keep_end (hp_keep_end),
   .rd_valid    (rd_valid),
   .rd_entry    (qs.rd_entry),
   .rd_older    (qs.rd_older),

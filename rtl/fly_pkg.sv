@@ -108,6 +108,7 @@ package fly_pkg;
     dram_addr_t        addr;
     logic [SLOT_W-1:0] slot;
     logic              hp;
+    logic              last;
   } rd_chunk_t;
 
   typedef struct packed {

@@ -11,6 +11,9 @@ interface fly_qs_if;
   logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older;
   logic [WRQ_IDX_W:0]                  wr_count;
 
+  // banks of high-priority reads that still have chunks to enter
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] rd_hp_keep;
+
   // cas or forward issued this cycle
   logic                                rd_issue;
   logic [RDQ_IDX_W-1:0]                rd_issue_idx;
@@ -25,6 +28,7 @@ interface fly_qs_if;
     output wr_entry,
     output wr_older,
     output wr_count,
+    output rd_hp_keep,
     input  rd_issue,
     input  rd_issue_idx,
     input  wr_issue,
@@ -38,6 +42,7 @@ interface fly_qs_if;
     input  wr_entry,
     input  wr_older,
     input  wr_count,
+    input  rd_hp_keep,
     output rd_issue,
     output rd_issue_idx,
     output wr_issue,

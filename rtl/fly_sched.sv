@@ -227,6 +227,7 @@ module fly_sched
   logic [RDQ_DEPTH-1:0] rd_old_cas_other;
   logic [RDQ_DEPTH-1:0] rd_old_bank;
   logic [RDQ_DEPTH-1:0] rd_hp_hit;
+  logic [RDQ_DEPTH-1:0] rd_hp_keep;
   logic [RDQ_DEPTH-1:0] rd_rd_hit;
   logic [RDQ_DEPTH-1:0] rd_ref_target;
   logic [WRQ_DEPTH-1:0] wr_hp_act;
@@ -235,6 +236,7 @@ module fly_sched
   logic [WRQ_DEPTH-1:0] wr_old_cas_other;
   logic [WRQ_DEPTH-1:0] wr_old_bank;
   logic [WRQ_DEPTH-1:0] wr_hp_hit;
+  logic [WRQ_DEPTH-1:0] wr_hp_keep;
   logic [WRQ_DEPTH-1:0] wr_wr_hit;
   logic [WRQ_DEPTH-1:0] wr_ref_target;
 
@@ -266,6 +268,7 @@ module fly_sched
       .wr_rank(wr_rank),
       .wr_bank(wr_bank),
       .rank_sr(rank_sr_q),
+      .hp_keep(qs.rd_hp_keep),
       .hp_rd_ready(hp_rd_ready),
       .hp_wr_ready(hp_wr_ready),
       .old_rd_ready(old_rd_ready),
@@ -281,6 +284,7 @@ module fly_sched
       .rd_old_cas_other_q(rd_old_cas_other),
       .rd_old_bank_q(rd_old_bank),
       .rd_hp_hit_q(rd_hp_hit),
+      .rd_hp_keep_q(rd_hp_keep),
       .rd_rd_hit_q(rd_rd_hit),
       .rd_ref_target_q(rd_ref_target),
       .wr_hp_act_q(wr_hp_act),
@@ -289,6 +293,7 @@ module fly_sched
       .wr_old_cas_other_q(wr_old_cas_other),
       .wr_old_bank_q(wr_old_bank),
       .wr_hp_hit_q(wr_hp_hit),
+      .wr_hp_keep_q(wr_hp_keep),
       .wr_wr_hit_q(wr_wr_hit),
       .wr_ref_target_q(wr_ref_target)
   );
@@ -379,6 +384,7 @@ module fly_sched
       .rd_old_cas_other(rd_old_cas_other),
       .rd_old_bank(rd_old_bank),
       .rd_hp_hit(rd_hp_hit),
+      .rd_hp_keep(rd_hp_keep),
       .rd_rd_hit(rd_rd_hit),
       .rd_ref_target(rd_ref_target),
       .wr_hp_act(wr_hp_act),
@@ -387,6 +393,7 @@ module fly_sched
       .wr_old_cas_other(wr_old_cas_other),
       .wr_old_bank(wr_old_bank),
       .wr_hp_hit(wr_hp_hit),
+      .wr_hp_keep(wr_hp_keep),
       .wr_wr_hit(wr_wr_hit),
       .wr_ref_target(wr_ref_target),
       .hp_pending(hp_pending),

@@ -31,8 +31,25 @@ module fly_sched_chk
     input logic      [NUM_RANKS-1:0] rank_sr,
     input logic                      issue_valid,
     input tag_kind_e                 issue_kind,
-    input cmd_e                      issue_cmd
+    input cmd_e                      issue_cmd,
+
+    // picked entries, by their class and the marks of their banks
+    input logic [RDQ_DEPTH-1:0] rd_pick,
+    input logic [RDQ_DEPTH-1:0] rd_hp,
+    input logic [RDQ_DEPTH-1:0] rd_row,
+    input logic [RDQ_DEPTH-1:0] rd_kept,
+    input logic [WRQ_DEPTH-1:0] wr_pick,
+    input logic [WRQ_DEPTH-1:0] wr_hp,
+    input logic [WRQ_DEPTH-1:0] wr_row,
+    input logic [WRQ_DEPTH-1:0] wr_kept
 );
+
+  // no best-effort act or pre to a bank marked for a high-priority burst
+  a_rd_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_pick & ~rd_hp & rd_row & rd_kept) == '0);
+
+  a_wr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_pick & ~wr_hp & wr_row & wr_kept) == '0);
 
   // one command per cycle
   a_one_cmd :
@@ -207,5 +224,13 @@ bind fly_sched fly_sched_chk u_chk (
     .rank_sr       (rank_sr_q),
     .issue_valid   (issue.valid),
     .issue_kind    (issue.kind),
-    .issue_cmd     (issue.cmd)
+    .issue_cmd     (issue.cmd),
+    .rd_pick       (u_pick.u_rd_cand.sel),
+    .rd_hp         (rd_hp),
+    .rd_row        (rd_act | rd_pre),
+    .rd_kept       (rd_hp_keep),
+    .wr_pick       (u_pick.u_wr_cand.sel),
+    .wr_hp         (wr_hp),
+    .wr_row        (wr_act | wr_pre),
+    .wr_kept       (wr_hp_keep)
 );

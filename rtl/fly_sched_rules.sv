@@ -35,6 +35,9 @@ module fly_sched_rules
     input logic [WRQ_DEPTH-1:0][BANK_W-1:0] wr_bank,
     input logic [NUM_RANKS-1:0]             rank_sr,
 
+    // banks of high-priority bursts still entering the queue
+    input logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep,
+
     // queue summaries for the turns and the age escape
     output logic hp_rd_ready,
     output logic hp_wr_ready,
@@ -55,6 +58,7 @@ module fly_sched_rules
     output logic [RDQ_DEPTH-1:0] rd_old_cas_other_q,
     output logic [RDQ_DEPTH-1:0] rd_old_bank_q,
     output logic [RDQ_DEPTH-1:0] rd_hp_hit_q,
+    output logic [RDQ_DEPTH-1:0] rd_hp_keep_q,
     output logic [RDQ_DEPTH-1:0] rd_rd_hit_q,
     output logic [RDQ_DEPTH-1:0] rd_ref_target_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_act_q,
@@ -63,6 +67,7 @@ module fly_sched_rules
     output logic [WRQ_DEPTH-1:0] wr_old_cas_other_q,
     output logic [WRQ_DEPTH-1:0] wr_old_bank_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_hit_q,
+    output logic [WRQ_DEPTH-1:0] wr_hp_keep_q,
     output logic [WRQ_DEPTH-1:0] wr_wr_hit_q,
     output logic [WRQ_DEPTH-1:0] wr_ref_target_q
 );
@@ -96,6 +101,21 @@ module fly_sched_rules
     end
   end
 
+  // A burst's mark is cleared in the cycle its last chunk enters, which the entry
+  // itself shows only a cycle later, so the mark is held one cycle more.
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep_late_q;
+  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_kept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp_keep_late_q <= '0;
+    end else begin
+      hp_keep_late_q <= hp_keep;
+    end
+  end
+
+  assign hp_kept = hp_keep | hp_keep_late_q;
+
   // summaries per bank and rank
   logic [NUM_RANKS-1:0]                hp_act_rank;
   logic [NUM_RANKS-1:0]                hp_cas_rank;
@@ -122,9 +142,10 @@ module fly_sched_rules
                       || |(wr_in_bank[r][b] & wr_live & wr_old);
         rd_hit_bank[r][b] = |(rd_in_bank[r][b] & rd_cas);
         wr_hit_bank[r][b] = |(wr_in_bank[r][b] & wr_cas);
-        pending[r][b] = |(rd_in_bank[r][b] & rd_dram) || |(wr_in_bank[r][b] & wr_live);
+        pending[r][b] = |(rd_in_bank[r][b] & rd_dram) || |(wr_in_bank[r][b] & wr_live)
+                     || hp_kept[r][b];
         hp_pending[r][b] = |(rd_in_bank[r][b] & rd_dram & rd_hp)
-                        || |(wr_in_bank[r][b] & wr_live & wr_hp);
+                        || |(wr_in_bank[r][b] & wr_live & wr_hp) || hp_kept[r][b];
       end
     end
   end
@@ -133,7 +154,15 @@ module fly_sched_rules
   assign hp_wr_ready  = |(wr_live & wr_hp & wr_free);
   assign old_rd_ready = |(rd_dram & rd_old & rd_free & rd_awake);
   assign old_wr_ready = |(wr_live & wr_old & wr_free & wr_awake);
-  assign old_any      = |(rd_live & rd_old & rd_free & rd_awake) || old_wr_ready;
+  // an over-age entry held for a high-priority burst does not start an age escape,
+  // as the escape does not release it
+  logic [RDQ_DEPTH-1:0] rd_kept;
+  logic [WRQ_DEPTH-1:0] wr_kept;
+
+  assign rd_kept      = (rd_act | rd_pre) & rd_hp_keep_q;
+  assign wr_kept      = (wr_act | wr_pre) & wr_hp_keep_q;
+  assign old_any      = |(rd_live & rd_old & rd_free & rd_awake & ~rd_kept)
+                     || |(wr_live & wr_old & wr_free & wr_awake & ~wr_kept);
   assign rd_ready_any = |(rd_live & rd_free);
   assign wr_ready_any = |(wr_live & wr_free);
 
@@ -161,6 +190,7 @@ module fly_sched_rules
       rd_old_cas_other_q <= '0;
       rd_old_bank_q      <= '0;
       rd_hp_hit_q        <= '0;
+      rd_hp_keep_q       <= '0;
       rd_rd_hit_q        <= '0;
       rd_ref_target_q    <= '0;
       wr_hp_act_q        <= '0;
@@ -169,6 +199,7 @@ module fly_sched_rules
       wr_old_cas_other_q <= '0;
       wr_old_bank_q      <= '0;
       wr_hp_hit_q        <= '0;
+      wr_hp_keep_q       <= '0;
       wr_wr_hit_q        <= '0;
       wr_ref_target_q    <= '0;
     end else begin
@@ -187,6 +218,7 @@ module fly_sched_rules
         rd_old_cas_other_q[i] <= (old_cas_rank & others) != '0;
         rd_old_bank_q[i]      <= old_bank[r][b];
         rd_hp_hit_q[i]        <= hp_hit_bank[r][b];
+        rd_hp_keep_q[i]       <= hp_kept[r][b];
         rd_rd_hit_q[i]        <= rd_hit_bank[r][b];
         rd_ref_target_q[i]    <= ref_target[r][b];
       end
@@ -203,6 +235,7 @@ module fly_sched_rules
         wr_old_cas_other_q[i] <= (old_cas_rank & others) != '0;
         wr_old_bank_q[i]      <= old_bank[r][b];
         wr_hp_hit_q[i]        <= hp_hit_bank[r][b];
+        wr_hp_keep_q[i]       <= hp_kept[r][b];
         wr_wr_hit_q[i]        <= wr_hit_bank[r][b];
         wr_ref_target_q[i]    <= ref_target[r][b];
       end

@@ -157,6 +157,7 @@ module tb_sched;
       end
     end
     u_qs.wr_count = '0;
+    u_qs.rd_hp_keep = '0;
     for (int i = 0; i < WRQ_DEPTH; i++) begin
       u_qs.wr_entry[i]     = wq_entry[i];
       u_qs.wr_entry[i].old = (cycle - wq_born[i]) > int'(cfg.age_cap);
