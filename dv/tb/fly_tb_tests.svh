@@ -718,6 +718,8 @@ task automatic run_test(string name);
     end
     "hp_latency": test_hp_latency();
     "hp_long_read": test_hp_long_read();
+    "hp_long_read_conflict": test_hp_long_read_conflict();
+    "hp_long_read_hits": test_hp_long_read_hits();
     "hp_raw_partial": test_hp_raw_partial();
     "hp_raw_full": test_hp_raw_full();
     "hp_blocked_be_lane": test_hp_blocked_be_lane();

@@ -76,6 +76,66 @@ task automatic test_hp_long_read();
   hp_under_load("hp_long_read_latency", 127, 8, 64);
 endtask
 
+// 2 KB high-priority reads of one row while every port keeps one-chunk best-effort reads and writes open to its
+// bank, the given share of them to the same row and the rest to other rows
+task automatic hp_long_read_bank(input string name, input int hit_pct);
+  localparam longint ROW_BYTES = 32768;
+  localparam int LOAD_ROWS = 8;
+  localparam int OPEN_PER_PORT = 24;
+  logic [AXI_ADDR_W-1:0] bank3;
+  logic [AXI_ADDR_W-1:0] target;
+  longint unloaded;
+  longint worst;
+  longint one;
+  hp_setup();
+  bank3 = HP_BASE + AXI_ADDR_W'(3 * 4096);
+  target = bank3;
+  for (int k = 0; k <= LOAD_ROWS; k++) prefill(bank3 + AXI_ADDR_W'(k * ROW_BYTES), 4096);
+  repeat (200) @(posedge clk);
+  hp_read(1, target, 127, 12, unloaded);
+  $display("unloaded 2 KB high-priority read of bank 3: %0d cycles", unloaded);
+  repeat (200) @(posedge clk);
+  bg_run = 1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    fork
+      automatic int port = p;
+      begin
+        fly_tb_txn open[$];
+        while (bg_run) begin
+          fly_tb_txn t;
+          logic [AXI_ADDR_W-1:0] a;
+          if ($urandom_range(99) < hit_pct) a = bank3 + AXI_ADDR_W'($urandom_range(0, 127) * 32);
+          else a = bank3 + AXI_ADDR_W'($urandom_range(1, LOAD_ROWS) * ROW_BYTES + $urandom_range(0, 127) * 32);
+          t = make(port, $urandom_range(1), a, 1, 4, BURST_INCR, $urandom_range(0, 11), 0);
+          send(t);
+          open.push_back(t);
+          do begin
+            @(posedge clk);
+            open = open.find(x) with (!x.done);
+          end while (bg_run && open.size() >= OPEN_PER_PORT);
+        end
+      end
+    join_none
+  end
+  repeat (600) @(posedge clk);
+  worst = 0;
+  for (int n = 0; n < 40; n++) begin
+    hp_read(1, target, 127, 12 + n % 4, one);
+    if (one > unloaded + hp_slack()) $display("%0d: high-priority read %0d took %0d cycles", cycle, n, one);
+    if (one > worst) worst = one;
+  end
+  background_stop();
+  figure(name, worst, unloaded + hp_slack());
+endtask
+
+task automatic test_hp_long_read_conflict();
+  hp_long_read_bank("hp_long_read_conflict_latency", 0);
+endtask
+
+task automatic test_hp_long_read_hits();
+  hp_long_read_bank("hp_long_read_hits_latency", 50);
+endtask
+
 // a high-priority read of a chunk that a best-effort write has just been acknowledged for
 task automatic hp_after_write(input string name, input bit full);
   longint unloaded;
