@@ -1,53 +1,3 @@
-// command counts of rank 0 and rank 1 on channel 0, from the phy outputs
-longint ch0_refab_rank0;
-longint ch0_rank1_cmds;
-longint ch0_rank1_last;
-longint ch0_refpb_rank1[$];
-longint mr13_cycle[NUM_CH];
-longint swap_cycle;
-logic   init_start_q;
-
-always @(posedge clk) begin
-  if (!rst_n) begin
-    init_start_q <= 1'b0;
-  end else begin
-    init_start_q <= phy_init_start;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (phy_cmd_valid[ch] === 1'b1 && phy_cmd[ch] == CMD_MRW && tb_top.phy_ma[ch] == MA_W'(13)) begin
-        mr13_cycle[ch] = cycle;
-      end
-    end
-
-    // the swap-marked MR13 is the last MRW of MR13 before the frequency-change handshake
-    if (phy_init_start === 1'b1 && !init_start_q) begin
-      swap_cycle = mr13_cycle[0] > mr13_cycle[1] ? mr13_cycle[0] : mr13_cycle[1];
-    end
-    if (phy_cmd_valid[0] === 1'b1) begin
-      if (phy_cmd[0] == CMD_REFAB && tb_top.phy_cs[0][0]) ch0_refab_rank0++;
-      if (tb_top.phy_cs[0][1] === 1'b1) begin
-        ch0_rank1_cmds++;
-        ch0_rank1_last = cycle;
-        if (phy_cmd[0] == CMD_REFPB) ch0_refpb_rank1.push_back(cycle);
-      end
-    end
-  end
-end
-
-// phy update acknowledge: it may rise only after a cycle in which the request was high
-bit   phyupd_watch;
-logic phyupd_req_prev;
-logic phyupd_ack_prev;
-int   phyupd_late_acks;
-
-always @(negedge clk) begin
-  if (phyupd_watch && rst_n && phy_phyupd_ack === 1'b1 && phyupd_ack_prev !== 1'b1 && phyupd_req_prev !== 1'b1) begin
-    phyupd_late_acks++;
-    tb_error($sformatf("phy_phyupd_ack raised in cycle %0d after phy_phyupd_req was low", cycle));
-  end
-  phyupd_req_prev = phy_phyupd_req;
-  phyupd_ack_prev = phy_phyupd_ack;
-end
-
 // best-effort one-chunk reads and writes of bank 3 in random rows other than the high-priority one
 localparam logic [AXI_ADDR_W-1:0] CONFLICT_BANK_OFS = 34'h3000;
 localparam logic [AXI_ADDR_W-1:0] CONFLICT_ROW_STEP = 34'h8000;
@@ -156,7 +106,7 @@ task automatic test_phyupd_request_falls();
   longint start;
   int ack_delay;
   bring_up();
-  phyupd_watch = 1;
+  tb_top.phyupd_watch = 1;
   repeat (2000) @(posedge clk);
 
   // acknowledge delay of an idle controller
@@ -193,8 +143,10 @@ task automatic test_phyupd_request_falls();
     repeat ($urandom_range(50, 300)) @(posedge clk);
   end
   background_stop();
-  phyupd_watch = 0;
-  if (phyupd_late_acks != 0) tb_error($sformatf("%0d acknowledges after the request fell", phyupd_late_acks));
+  tb_top.phyupd_watch = 0;
+  if (tb_top.phyupd_late_acks != 0) begin
+    tb_error($sformatf("%0d acknowledges after the request fell", tb_top.phyupd_late_acks));
+  end
 endtask
 
 // refresh debt of channel 0 rank 0 as REF_STATUS gives it
@@ -236,9 +188,9 @@ task automatic test_refresh_interval_after_switch();
       tb_error($sformatf("switch from %0d to %0d aborted", from, to));
       return;
     end
-    swap = swap_cycle;
+    swap = tb_top.swap_cycle;
     debt_ch0_rank0(base_debt, seen);
-    base_refab = ch0_refab_rank0;
+    base_refab = tb_top.ch0_refab_rank0;
     last_clear = seen;
     if (seen - swap > refi - 16) begin
       tb_error($sformatf("switch to %0d answered %0d cycles after its swap, too late to time the interval", to,
@@ -252,7 +204,7 @@ task automatic test_refresh_interval_after_switch();
     while (confirmed < 0 && cycle - swap < 2 * refi + 200) begin
       int expiries;
       debt_ch0_rank0(debt, seen);
-      expiries = debt - base_debt + int'(ch0_refab_rank0 - base_refab);
+      expiries = debt - base_debt + int'(tb_top.ch0_refab_rank0 - base_refab);
       if (expiries < 1) begin
         found = -1;
         last_clear = seen;
@@ -359,15 +311,15 @@ task automatic two_ranks_off(input int lead);
   start = cycle;
   reg_write(REG_IRQ_ENABLE, 32'h0);
   apb_cycles = cycle - start;
-  n = ch0_refpb_rank1.size();
+  n = tb_top.ch0_refpb_rank1.size();
   start = cycle;
-  while (ch0_refpb_rank1.size() < n + 2 && cycle - start < 2000) @(posedge clk);
-  if (ch0_refpb_rank1.size() < n + 2) begin
+  while (tb_top.ch0_refpb_rank1.size() < n + 2 && cycle - start < 2000) @(posedge clk);
+  if (tb_top.ch0_refpb_rank1.size() < n + 2) begin
     tb_error("no steady refresh of rank 1 to time the write against");
     return;
   end
-  period = ch0_refpb_rank1[$] - ch0_refpb_rank1[$-1];
-  due = ch0_refpb_rank1[$] + period;
+  period = tb_top.ch0_refpb_rank1[$] - tb_top.ch0_refpb_rank1[$-1];
+  due = tb_top.ch0_refpb_rank1[$] + period;
   while (cycle < due - lead - apb_cycles) @(posedge clk);
   reg_write(REG_DEV, {19'd0, 5'd16, 5'd0, 1'b1, 1'b0, 1'b0});
   cleared = cycle;
@@ -380,9 +332,9 @@ task automatic two_ranks_off(input int lead);
   prefill(34'h0040_0000, 8192);
   for (int k = 0; k < 32; k++) send(make(k % NUM_PORTS, 0, 34'h0040_0000 + AXI_ADDR_W'(k) * 256, 15));
   wait_done();
-  if (ch0_rank1_last > cleared) begin
-    $display("last command to rank 1 at %0d, %0d cycles after TWO_RANKS was cleared", ch0_rank1_last,
-             ch0_rank1_last - cleared);
+  if (tb_top.ch0_rank1_last > cleared) begin
+    $display("last command to rank 1 at %0d, %0d cycles after TWO_RANKS was cleared", tb_top.ch0_rank1_last,
+             tb_top.ch0_rank1_last - cleared);
   end
 endtask
 

@@ -484,6 +484,55 @@ module tb_top;
                        longint'(mon_violations[0]) + longint'(mon_violations[1]);
   end
 
+  // commands of channel 0 by rank, the swap cycle and the phy update acknowledge, for the rule checks
+  longint ch0_refab_rank0;
+  longint ch0_rank1_last;
+  longint ch0_refpb_rank1[$];
+  longint mr13_cycle[NUM_CH];
+  longint swap_cycle;
+  logic   init_start_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_start_q <= 1'b0;
+    end else begin
+      init_start_q <= phy_init_start;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (phy_cmd_valid[ch] === 1'b1 && phy_cmd[ch] == CMD_MRW && phy_ma[ch] == MA_W'(13)) begin
+          mr13_cycle[ch] = cycle;
+        end
+      end
+
+      // the swap-marked MR13 is the last MRW of MR13 before the frequency-change handshake
+      if (phy_init_start === 1'b1 && !init_start_q) begin
+        swap_cycle = mr13_cycle[0] > mr13_cycle[1] ? mr13_cycle[0] : mr13_cycle[1];
+      end
+      if (phy_cmd_valid[0] === 1'b1) begin
+        if (phy_cmd[0] == CMD_REFAB && phy_cs[0][0]) ch0_refab_rank0++;
+        if (phy_cs[0][1] === 1'b1) begin
+          ch0_rank1_last = cycle;
+          if (phy_cmd[0] == CMD_REFPB) ch0_refpb_rank1.push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // phy update acknowledge: it may rise only after a cycle in which the request was high
+  bit   phyupd_watch;
+  logic phyupd_req_prev;
+  logic phyupd_ack_prev;
+  int   phyupd_late_acks;
+
+  always @(negedge clk) begin
+    if (phyupd_watch && rst_n && phy_phyupd_ack === 1'b1 && phyupd_ack_prev !== 1'b1 &&
+        phyupd_req_prev !== 1'b1) begin
+      phyupd_late_acks++;
+      tb_error($sformatf("phy_phyupd_ack raised in cycle %0d after phy_phyupd_req was low", cycle));
+    end
+    phyupd_req_prev = phy_phyupd_req;
+    phyupd_ack_prev = phy_phyupd_ack;
+  end
+
   fly_tb_phy_mon u_phy_mon (
     .clk             (clk),
     .rst_n           (rst_n),
