@@ -139,6 +139,18 @@ The pick stage also masks candidates by these rules:
   eligibility stage shows its rank awake and free of rank timers. Each write would restart tWTR, so a write
   stream could otherwise hold the MRR back until the stream ends.
 * An unforced refresh-unit request waits while a high-priority request is queued on its rank.
+* A best-effort ACT or PRE waits while its bank is marked for a high-priority burst, over-age entries
+  included, even during an age escape.
+
+A high-priority burst of several chunks reaches a channel queue in groups, as its reorder slots free, so for
+some cycles none of its entries may be queued. Each channel queue therefore marks, per port, every bank that a
+high-priority chunk of the port's current burst has entered. It clears the port's marks when the burst's last
+chunk enters this queue, or while that chunk waits in the chunk register for the other channel, since every
+earlier chunk has then entered. The chunk register carries a flag for the last chunk of a burst. The rule
+masks hold the marks one cycle longer, because they show the last chunk's entry a cycle after the queue clears
+them. A marked bank also counts as a bank with a queued high-priority request for the refresh unit, the
+unforced refresh rule and the idle close. Note that a master holding ``rready`` low under a high-priority burst
+keeps its marks, so best-effort ACTs and PREs to those banks wait until R moves again.
 
 The rule masks are registered from the eligibility stage, so they show an entry's needs two cycles after the
 queue does. The pick stage covers that window for a high-priority entry with the rules below, in which
@@ -174,7 +186,9 @@ and an over-age write is ready, the write count reaches ``WR_HI`` or no read is 
 ready or, with no promoted write ready, when a high-priority read is ready, or when no over-age write is ready
 and either an over-age read is ready or the write count is at or below ``WR_LO`` with reads ready. After 16
 high-priority CAS in a row while an unblocked over-age entry waits, an age escape lets over-age entries go
-ahead of high-priority CAS until a best-effort CAS issues or no unblocked over-age entry is left.
+ahead of high-priority CAS until a best-effort CAS issues or no unblocked over-age entry is left. An over-age
+entry whose ACT or PRE waits for a marked bank neither starts nor keeps an escape, because the escape would
+not release it.
 
 Every command, whether from traffic, the refresh unit or the sequencer, passes one timing checker with
 counters per bank, per rank and per channel, loaded from the active timing bank with the derate adders added
@@ -208,7 +222,9 @@ refreshes, then the rest in round robin, so an unforced poll never stands in fro
 rank. Power-down entry keeps its place ahead of refresh that is not forced. A forced refresh is held until
 the scheduler takes it, but only while its rank still offers a forced candidate, so one raised by a switch
 wait does not outlive the wait. A forced poll is picked again every cycle and can give way to a forced
-refresh, because an MRR can wait long for the data bus under a stream of writes.
+refresh, because an MRR can wait long for the data bus under a stream of writes. The pick is registered, and
+its request is masked with the enable of the picked rank, so a rank turned off by ``DEV.TWO_RANKS`` gets no
+command in the cycle after the write.
 
 In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
 half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the
@@ -274,7 +290,9 @@ stays pending until a recovery script ends.
 The PHY handshake unit starts a handshake only when ``phy_init_complete`` is high and ``phy_ctrlupd_ack`` is
 low, waiting in a state of its own under the same timeout as the steps. The PHY may still be finishing a
 request withdrawn by a reset, so the PHY inputs are sampled in reset as well, and the first cycle after reset
-sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low.
+sees them as they are. ``phy_init_freq`` is forced to 0 while ``rst_n`` is low. The PHY-update handshake reads
+``phy_phyupd_req`` from the port rather than from its registered copy, so a request that falls in the cycle
+before the acknowledge is due is not acknowledged.
 
 The registers take APB read data at the end of the setup phase into a register that drives ``prdata`` and is
 cleared after the access phase. The address decode and the write rules are registered in the same cycle, and

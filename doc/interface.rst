@@ -27,7 +27,8 @@ there during command-bus training.
 Queued and in-flight transactions are dropped by reset, so the AXI masters must be reset with the controller.
 DRAM contents are lost. In the first cycle after ``rst_n`` rises every AXI port and the APB port accept
 transfers. ``dram_reset_n`` stays low until a sequencer script raises it. Transactions wait in the queues
-until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset.
+until software sets ``CTRL.TRAFFIC_EN`` after initialization. The PHY keeps its own reset. Read data that it
+returns after the reset for a ``phy_rddata_en`` raised before it is dropped.
 
 Reset during a PHY handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -707,7 +708,9 @@ Refresh and power
 -----------------
 
 Refresh, MR4 polling and power management start when ``CTRL.TRAFFIC_EN`` is first set after reset, so the
-initialization script has the device to itself. Clearing the bit later does not stop them.
+initialization script has the device to itself. Clearing the bit later does not stop them. Clearing
+``DEV.TWO_RANKS`` stops them for rank 1 at once, and the refresh unit requests no command of rank 1 from the
+cycle after the write.
 
 Refresh
 ~~~~~~~
@@ -734,7 +737,9 @@ In per-bank mode each bank is refreshed once per round of eight. An owed REFpb t
 a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,
 but never while a high-priority request is queued for the rank. A forced REFpb takes such a bank if there is
 one, else a bank without a queued high-priority request, else any bank not refreshed in this round. A REFab
-and a self-refresh exit start a new round.
+and a self-refresh exit start a new round. A high-priority read counts as queued on a bank from the entry of
+its first chunk there until its last chunk has entered a channel queue, also while none of its chunks is
+queued.
 
 MR4 polling
 ~~~~~~~~~~~

@@ -718,6 +718,8 @@ task automatic run_test(string name);
     end
     "hp_latency": test_hp_latency();
     "hp_long_read": test_hp_long_read();
+    "hp_long_read_conflict": test_hp_long_read_conflict();
+    "hp_long_read_hits": test_hp_long_read_hits();
     "hp_raw_partial": test_hp_raw_partial();
     "hp_raw_full": test_hp_raw_full();
     "hp_blocked_be_lane": test_hp_blocked_be_lane();
@@ -735,6 +737,7 @@ task automatic run_test(string name);
       if (!found) run_test_regress(name, found);
       if (!found) run_test_review(name, found);
       if (!found) run_test_cover(name, found);
+      if (!found) run_test_corner(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -304,6 +304,38 @@ module tb_top;
   always_comb tim_now = tim_bank[phy_clock_sp];
   assign tim_dram = profile(0);
 
+  // the phy model drops its transfers at a controller reset, but a phy that keeps its own reset returns the read
+  // beats it owes; with phy_returns_owed set, those beats reach the controller from its reset on
+  logic [NUM_CH-1:0]                    model_rddata_valid;
+  logic [NUM_CH-1:0][AXI_DATA_W-1:0]    model_rddata;
+  logic                                 phy_returns_owed = 1'b0;
+  logic                                 owed_window;
+  logic [NUM_CH-1:0][31:0]              rddata_en_history;
+  int                                   owed_beats;
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      rddata_en_history[ch] <= {rddata_en_history[ch][30:0], phy_rddata_en[ch] === 1'b1};
+    end
+    if (!phy_returns_owed) owed_window <= 1'b0;
+    else if (!rst_n) owed_window <= 1'b1;
+  end
+
+  always_comb begin
+    int latency;
+    latency = sp_rdlat[phy_sp] < 1 ? 1 : int'(sp_rdlat[phy_sp]);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      phy_rddata_valid[ch] = owed_window === 1'b1 ? rddata_en_history[ch][latency-1] : model_rddata_valid[ch];
+      phy_rddata[ch] = owed_window === 1'b1 ? '0 : model_rddata[ch];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (owed_window === 1'b1) begin
+      for (int ch = 0; ch < NUM_CH; ch++) owed_beats += int'(phy_rddata_valid[ch]);
+    end
+  end
+
   phy_model u_phy (
     .clk              (clk),
     .rst_n            (phy_rst_n),
@@ -323,8 +355,8 @@ module tb_top;
     .phy_wrdata       (phy_wrdata),
     .phy_wrdata_mask  (phy_wrdata_mask),
     .phy_rddata_en    (phy_rddata_en),
-    .phy_rddata_valid (phy_rddata_valid),
-    .phy_rddata       (phy_rddata),
+    .phy_rddata_valid (model_rddata_valid),
+    .phy_rddata       (model_rddata),
     .phy_init_start   (phy_init_start),
     .phy_init_freq    (phy_init_freq),
     .phy_init_complete(phy_init_complete),
@@ -450,6 +482,55 @@ module tb_top;
   always @(posedge clk) begin
     model_violations = longint'(phy_violations) + longint'(dev_violations[0]) + longint'(dev_violations[1]) +
                        longint'(mon_violations[0]) + longint'(mon_violations[1]);
+  end
+
+  // commands of channel 0 by rank, the swap cycle and the phy update acknowledge, for the rule checks
+  longint ch0_refab_rank0;
+  longint ch0_rank1_last;
+  longint ch0_refpb_rank1[$];
+  longint mr13_cycle[NUM_CH];
+  longint swap_cycle;
+  logic   init_start_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_start_q <= 1'b0;
+    end else begin
+      init_start_q <= phy_init_start;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (phy_cmd_valid[ch] === 1'b1 && phy_cmd[ch] == CMD_MRW && phy_ma[ch] == MA_W'(13)) begin
+          mr13_cycle[ch] = cycle;
+        end
+      end
+
+      // the swap-marked MR13 is the last MRW of MR13 before the frequency-change handshake
+      if (phy_init_start === 1'b1 && !init_start_q) begin
+        swap_cycle = mr13_cycle[0] > mr13_cycle[1] ? mr13_cycle[0] : mr13_cycle[1];
+      end
+      if (phy_cmd_valid[0] === 1'b1) begin
+        if (phy_cmd[0] == CMD_REFAB && phy_cs[0][0]) ch0_refab_rank0++;
+        if (phy_cs[0][1] === 1'b1) begin
+          ch0_rank1_last = cycle;
+          if (phy_cmd[0] == CMD_REFPB) ch0_refpb_rank1.push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // phy update acknowledge: it may rise only after a cycle in which the request was high
+  bit   phyupd_watch;
+  logic phyupd_req_prev;
+  logic phyupd_ack_prev;
+  int   phyupd_late_acks;
+
+  always @(negedge clk) begin
+    if (phyupd_watch && rst_n && phy_phyupd_ack === 1'b1 && phyupd_ack_prev !== 1'b1 &&
+        phyupd_req_prev !== 1'b1) begin
+      phyupd_late_acks++;
+      tb_error($sformatf("phy_phyupd_ack raised in cycle %0d after phy_phyupd_req was low", cycle));
+    end
+    phyupd_req_prev = phy_phyupd_req;
+    phyupd_ack_prev = phy_phyupd_ack;
   end
 
   fly_tb_phy_mon u_phy_mon (
