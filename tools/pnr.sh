@@ -30,6 +30,10 @@ if ! "${synth[@]}" --top "$top" --sdc "syn/$top.sdc" --stages "$build/synth/stag
   exit 1
 fi
 grep -E "FLOW-040|FLOW-046" "$build/synth/synth.log" | sort -u || true
+if grep -q "FLOW-042" "$build/synth/synth.log"; then
+  echo "the clock was out of reach, and synthesis aimed at a longer period (FLOW-042)"
+  exit 1
+fi
 
 # place and route, each run from the netlist
 rm -rf "$build/flow"

@@ -157,3 +157,11 @@ dict for {kind fourth} $kind_fourth {
   }
 }
 close $table
+
+# the clock is met only with no negative slack in the estimate, and a netlist that misses it is removed
+lassign [lindex [lsort -real -index 0 $paths] 0] slack delay levels from to
+if { $slack < 0 } {
+  file delete -force $netlist
+  fail [format "negative slack: the estimate misses the clock by %.1f ps on the path from %s to %s (%s)" \
+    [expr {-$slack}] $from $to $path_report]
+}
