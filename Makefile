@@ -53,6 +53,7 @@ synth:
 	$(SYNTH_CMD) $(SYNTH_LIBS) --top fly_top --sdc syn/fly_top.sdc --stat $(BUILD)/synth/cells.txt \
 	  -o $(BUILD)/synth/fly_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth/synth.log
+	@$(SYNTH_LOG_CHECK) $(BUILD)/synth/synth.log || { rm -f $(BUILD)/synth/fly_top.v; exit 1; }
 
 # the training unit, synthesized on its own at the same clock and budgets
 .PHONY: synth-trn
@@ -61,6 +62,7 @@ synth-trn:
 	$(TRN_SYNTH_CMD) $(TRN_SYNTH_LIBS) --top fly_trn_top --sdc syn/fly_trn_top.sdc --stat $(BUILD)/synth_trn/cells.txt \
 	  -o $(BUILD)/synth_trn/fly_trn_top.v -f $(TRN_F) > $(BUILD)/synth_trn/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth_trn/synth.log; exit 1; }
 	@tail -n 40 $(BUILD)/synth_trn/synth.log
+	@$(SYNTH_LOG_CHECK) $(BUILD)/synth_trn/synth.log || { rm -f $(BUILD)/synth_trn/fly_trn_top.v; exit 1; }
 
 # layout and gate-level top (fly_top or fly_trn_top), and the tree that gives its rtl and testbench
 TOP ?= fly_top

@@ -3,20 +3,31 @@ source [file join $::env(DESIGN_DIR) .. fly_top_budget.tcl]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# the soc interconnect and the phy sit on the same clock tree as this block, so their
-# registers are modeled by a virtual clock whose latency follows this block's tree, to
-# avoid charging the tree's insertion delay to the hold of inputs and the setup of outputs
+# the soc interconnect, the training unit and the phy sit on the same clock tree as this
+# block, so their registers are modeled by a virtual clock whose latency follows this block's
+# tree, to avoid charging the tree's insertion delay to the hold of inputs and the setup of
+# outputs
 create_clock -name clk_ports -period $clk_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
-# ports
-set in_ports [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $port_max_delay -clock clk_ports $in_ports
-set_input_delay -min $port_min_delay -clock clk_ports $in_ports
-set_output_delay -max $port_max_delay -clock clk_ports [all_outputs]
-set_output_delay -min $port_min_delay -clock clk_ports [all_outputs]
+# soc ports, the reset included as a synchronous data input with its own distribution tree
+set phy_inputs [delete_from_list [get_ports phy_*] [all_outputs]]
+set phy_outputs [delete_from_list [get_ports {phy_* dram_reset_n}] [all_inputs]]
+set soc_inputs [delete_from_list [delete_from_list [all_inputs] [get_ports clk]] $phy_inputs]
+set soc_outputs [delete_from_list [all_outputs] $phy_outputs]
+set_input_delay -max $port_max_delay -clock clk_ports $soc_inputs
+set_input_delay -min $port_min_delay -clock clk_ports $soc_inputs
+set_output_delay -max $port_max_delay -clock clk_ports $soc_outputs
+set_output_delay -min $port_min_delay -clock clk_ports $soc_outputs
 
-# the reset is a synchronous data input with its own distribution tree
-set_input_delay -max $port_max_delay -clock clk_ports [get_ports rst_n]
-set_input_delay -min $port_min_delay -clock clk_ports [get_ports rst_n]
+# phy ports, the training unit and the phy beyond them
+set_input_delay -max [expr {$clk_period - $phy_share_controller}] -clock clk_ports $phy_inputs
+set_input_delay -min $port_min_delay -clock clk_ports $phy_inputs
+set_output_delay -max [expr {$clk_period - $phy_share_controller}] -clock clk_ports $phy_outputs
+set_output_delay -min $port_min_delay -clock clk_ports $phy_outputs
+
+# port drive, load and transitions
+set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin [delete_from_list [all_inputs] [get_ports clk]]
+set_load $port_load [all_outputs]
+set_max_transition $max_transition [current_design]
