@@ -64,6 +64,22 @@ synth-trn:
 	@tail -n 40 $(BUILD)/synth_trn/synth.log
 	@$(SYNTH_LOG_CHECK) $(BUILD)/synth_trn/synth.log || { rm -f $(BUILD)/synth_trn/fly_trn_top.v; exit 1; }
 
+# the phy interface across the netlists of synth and synth-trn, the controller's phy ports through the
+# training unit to the phy and back (outside CI)
+.PHONY: chain
+ifneq ($(filter synth,$(MAKECMDGOALS)),)
+chain: synth
+endif
+ifneq ($(filter synth-trn,$(MAKECMDGOALS)),)
+chain: synth-trn
+endif
+
+chain:
+	@mkdir -p $(BUILD)/chain
+	$(CHAIN_CMD) > $(BUILD)/chain/chain.log 2>&1 || { tail -n 20 $(BUILD)/chain/chain.log; exit 1; }
+	@cat $(BUILD)/chain/summary.txt
+	@tail -n 1 $(BUILD)/chain/chain.log
+
 # layout and gate-level top (fly_top or fly_trn_top), and the tree that gives its rtl and testbench
 TOP ?= fly_top
 SOURCE ?= $(CURDIR)

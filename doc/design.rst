@@ -288,9 +288,9 @@ written active bank into an inactive one.
 Timing
 ------
 
-The design is synthesized for one clock of 1875 ps at the slow corner, and every port gives 30 % of the cycle
-to the SoC or the PHY on its side. Long paths are cut by registers that do not change the latencies of the test
-plan (AR to ACT in four cycles, PHY read data to R in three), and no path has a timing exception.
+The design is synthesized for one clock of 1875 ps at the slow corner, with the port budgets below. Long paths
+are cut by registers that do not change the latencies of the test plan (AR to ACT in four cycles, PHY read
+data to R in three), and no path has a timing exception.
 
 * Each front end holds a registered copy of the address map, with a one-hot source select per DRAM address
   bit and the device rules folded in, and of the capacity and the capacity less one. The AR and AW decisions
@@ -310,28 +310,76 @@ on ``s_axi_arqos``, ``s_axi_wready`` depends on the ``s_axi_wvalid`` of every po
 the command queues, and every ready and valid output of the AXI ports and the PHY is gated by ``rst_n``, whose
 distribution tree lies on those paths.
 
+Port budgets
+~~~~~~~~~~~~
+
+Every SoC port (AXI, APB, the frequency-change port, ``irq`` and ``rst_n``) gives 30 % of the cycle to the SoC.
+The PHY ports lead through the training unit to the PHY, and the unit's mission path holds no register, so one
+cycle from register to register is divided between the three parts, in both directions:
+
+=============== ========== ============================================================================
+Part            Share (ps) Covers
+=============== ========== ============================================================================
+controller      900        a register to a ``phy_*`` output of the controller, or a ``phy_*`` input to a
+                           register
+training unit   375        ``mc_*`` to ``phy_*`` (command group, write data, read and write enables), or
+                           ``phy_rddata_valid`` and ``phy_rddata`` to ``mc_rddata_valid`` and ``mc_rddata``
+PHY             600        the unit's ``phy_*`` outputs to a PHY register, or a PHY register to the unit's
+                           ``phy_rddata*`` inputs
+=============== ========== ============================================================================
+
+The handshakes between the controller and the unit (frequency change and PHY update) have no PHY part, so the
+unit gets 975 ps of their cycle. The unit's other PHY ports (codes, samples, votes and the PLL) give 30 % of
+the cycle to the PHY, as the SoC ports do. Each part holds the clock uncertainty and layout reserve of its own
+block. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, every output drives 4 fF, and no
+transition may exceed 187.5 ps, a tenth of the period. The synthesis and layout constraints of both tops take
+these figures from ``syn/fly_top_budget.tcl``. In synthesis the SoC ports are timed from the clock's source,
+and the PHY interface from the registers' edge, because the unit's and the PHY's registers sit on this
+block's clock tree. Layout times every port from the registers' edge.
+
+``rst_n`` reaches the block at 562.5 ps and gates every valid and request output of the PHY port in the same
+cycle, so its first buffers must hand it to those gates within the controller's 900 ps, and these gates are the
+controller's latest paths.
+
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
 The synthesis constraints keep 150 ps of the cycle for placement and routing on top of the clock's own 50 ps
-uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` meets it with
-11 ps to spare, with 435,915 cells, 84,198 of them registers, and 61,349 um2. That build trades spare time for
-area, so the small spare figure is expected.
+uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` fails on any
+negative slack of the estimate, and on a clock that synthesis could not reach. It meets the clock with 0.4 ps
+to spare, with 443,828 cells, 84,198 of them registers, and 62,227 um2. That build trades spare time for area,
+so the small spare figure is expected.
 
 The table lists the ten latest paths of that estimate (wires, clock tree and port buffers estimated before
 placement), with their slack beyond the 150 ps reserve, as ``make synth`` writes them to
 ``$(BUILD)/synth/paths.txt``. The estimate lists at most four paths of each kind (input to register, register
-to register, register to output and input to output). Four register-to-register paths are among the ten, so a
-fifth path of that kind with less slack than the tenth would not appear.
+to register, register to output and input to output). Four input-to-output and four register-to-register
+paths are among the ten, so a later path of either kind could be missing.
 
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   scheduler, eligibility stage (ch1)             scheduler, pick stage high-priority ACT flag   11
-2   scheduler, eligibility stage (ch1)             command queue, write entry dependencies (ch1)  15
-3   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   16
-4   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   16
-5   ``s_axi_arsize`` of port 1                     front end, reorder slot use                    25
-6   ``rst_n``                                      front end, ``s_axi_arready[1]``                27
-7   command queue, write entry busy flags (ch0)    front end, ``s_axi_wready[0]``                 30
-8   command queue, write entry busy flags (ch0)    front end, ``s_axi_wready[2]``                 31
-9   ``rst_n``                                      scheduler, ``phy_cmd_valid[1]``                33
-10  ``rst_n``                                      scheduler, ``phy_cmd_valid[0]``                33
+1   ``rst_n``                                      sequencer, ``phy_init_freq[1]``                0.4
+2   ``rst_n``                                      sequencer, ``phy_init_freq[0]``                1.1
+3   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                1.9
+4   ``rst_n``                                      data path, ``phy_rddata_en[1]``                4.0
+5   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   66.1
+6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   68.8
+7   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   69.9
+8   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   86.5
+9   ``rst_n``                                      front end, reorder slot use (port 0)           92.4
+10  ``phy_rddata_valid[0]``                        data path, read return tag count (ch0)         95.4
 === ============================================== ============================================== ==========
+
+``make chain`` times the PHY interface once across the netlists of ``make synth`` and ``make synth-trn``, with
+the SoC's ``rst_n`` at 562.5 ps and the PHY's part of the table at the unit's PHY ports, and fails on any
+negative slack. Without wires, and with the layout reserve kept, the latest path of each group has this slack:
+
+============ ================================================ ========================================== ==========
+Group        From                                             To                                         Slack (ps)
+============ ================================================ ========================================== ==========
+command      ``rst_n``                                        unit, ``phy_cmd_valid[0]``                 248.5
+write        ``rst_n``                                        unit, ``phy_rddata_en[1]``                 241.7
+read         ``phy_rddata_valid[1]``                          controller, read return tag count (ch1)    511.4
+handshake    ``rst_n``                                        unit, command engine read line (ch0)       143.1
+============ ================================================ ========================================== ==========
