@@ -22,9 +22,12 @@ SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth/stag
 TRN_SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_128x64.lib
 TRN_SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth_trn/stages --reports $(BUILD)/synth_trn
 
-# a clock out of reach is relaxed with no more than a note, so its log is refused
+# a clock out of reach is relaxed with no more than a note, and a miss found by the timing of the whole
+# under several clocks shows only in the result note, so the log is refused for either
 SYNTH_LOG_CHECK ?= sh -c 'if grep -q "FLOW-042" "$$0"; then \
-  echo "$$0: the clock was out of reach, and synthesis aimed at a longer period (FLOW-042)"; exit 1; fi'
+  echo "$$0: the clock was out of reach, and synthesis aimed at a longer period (FLOW-042)"; exit 1; fi; \
+  if grep "FLOW-040" "$$0" | grep -q "is missed by"; then \
+  echo "$$0: synthesis missed the clock: $$(grep -o "the clock.*is missed by[^,]*" "$$0" | head -n 1)"; exit 1; fi'
 
 # layout of the controller at reduced sizes or of the training unit whole, equivalence of the
 # synthesized netlist, gate-level tests
