@@ -322,20 +322,22 @@ Part            Share (ps) Covers
 =============== ========== ============================================================================
 controller      900        a register to a ``phy_*`` output of the controller, or a ``phy_*`` input to a
                            register
-training unit   375        ``mc_*`` to ``phy_*`` (command group, write data, read and write enables), or
+training unit   525        ``mc_*`` to ``phy_*`` (command group, write data, read and write enables), or
                            ``phy_rddata_valid`` and ``phy_rddata`` to ``mc_rddata_valid`` and ``mc_rddata``
-PHY             600        the unit's ``phy_*`` outputs to a PHY register, or a PHY register to the unit's
+PHY             450        the unit's ``phy_*`` outputs to a PHY register, or a PHY register to the unit's
                            ``phy_rddata*`` inputs
 =============== ========== ============================================================================
 
 The handshakes between the controller and the unit (frequency change and PHY update) have no PHY part, so the
-unit gets 975 ps of their cycle. The unit's other PHY ports (codes, samples, votes and the PLL) give 30 % of
-the cycle to the PHY, as the SoC ports do. Each part holds the clock uncertainty and layout reserve of its own
-block. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, every output drives 4 fF, and no
-transition may exceed 187.5 ps, a tenth of the period. The synthesis and layout constraints of both tops take
-these figures from ``syn/fly_top_budget.tcl``. In synthesis the SoC ports are timed from the clock's source,
-and the PHY interface from the registers' edge, because the unit's and the PHY's registers sit on this
-block's clock tree. Layout times every port from the registers' edge.
+unit gets 975 ps of their cycle. The unit's other PHY ports (codes, samples, votes and the PLL) give 30 % of the
+cycle to the PHY, as the SoC ports do. Each part holds the clock uncertainty and layout reserve of its own
+block. The unit's part is wider than its mission path needs (about 112 ps), because layout times the two ends of
+a path from port to port against the whole spread of the unit's clock tree, about 100 ps at the fast corner, and
+the hold buffers of those paths must fit in it. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``,
+every output drives 4 fF, and no transition may exceed 187.5 ps, a tenth of the period. The synthesis and layout
+constraints of both tops take these figures from ``syn/fly_top_budget.tcl``. In synthesis the SoC ports are
+timed from the clock's source, and the PHY interface from the registers' edge, because the unit's and the PHY's
+registers sit on this block's clock tree. Layout times every port from the registers' edge.
 
 ``rst_n`` reaches the block at 562.5 ps and gates every valid and request output of the PHY port in the same
 cycle, so its first buffers must hand it to those gates within the controller's 900 ps, and these gates are the
@@ -378,8 +380,8 @@ negative slack. Without wires, and with the layout reserve kept, the latest path
 ============ ================================================ ========================================== ==========
 Group        From                                             To                                         Slack (ps)
 ============ ================================================ ========================================== ==========
-command      ``rst_n``                                        unit, ``phy_cmd_valid[0]``                 248.5
-write        ``rst_n``                                        unit, ``phy_rddata_en[1]``                 241.7
-read         ``phy_rddata_valid[1]``                          controller, read return tag count (ch1)    511.4
-handshake    ``rst_n``                                        unit, command engine read line (ch0)       143.1
+command      ``rst_n``                                        unit, owed read enables of the controller  327.1
+write        ``rst_n``                                        unit, owner queue count                    298.2
+read         ``phy_rddata_valid[0]``                          controller, read return tag count (ch0)    668.3
+handshake    ``rst_n``                                        unit, command engine read line (ch0)       111.9
 ============ ================================================ ========================================== ==========

@@ -457,10 +457,10 @@ Timing
 The unit is synthesized on its own, with the controller's clock of 1875 ps, the port budgets of the
 controller design's Timing section and the same 150 ps reserve for placement and routing on top of the clock's
 own uncertainty. Its ``mc_*`` inputs arrive 900 ps after the edge, its ``mc_*`` outputs leave the controller
-900 ps before the next edge, its mission ``phy_*`` ports leave the PHY 600 ps, and the mission path in between
-gets the unit's 375 ps. ``make synth-trn`` fails on any negative slack of the estimate, and on a clock that synthesis
-could not reach. It gives 75,239 cells, 13,667 of them registers, and 10,568 um2 with the code-store macro,
-and meets the clock with 0.9 ps beyond the reserve.
+900 ps before the next edge, its mission ``phy_*`` ports leave the PHY 450 ps, and the mission path in between
+gets the unit's 525 ps. ``make synth-trn`` fails on any negative slack of the estimate, and on a clock that synthesis
+could not reach. It gives 75,883 cells, 13,667 of them registers, and 10,628 um2 with the code-store macro,
+and meets the clock with 8.7 ps beyond the reserve.
 
 The table lists the ten latest paths of that estimate, with their slack beyond the reserve, as the synthesis run
 of ``make synth-trn`` writes them to ``paths.txt``. The estimate lists at most four paths of each kind, and four
@@ -470,20 +470,21 @@ be missing.
 === ================================================ ============================================ ==========
 No. From                                             To                                           Slack (ps)
 === ================================================ ============================================ ==========
-1   ``mc_phyupd_ack``                                command engine, write mask (ch0)             0.9
-2   ``mc_phyupd_ack``                                command engine, write line (ch0)             4.0
-3   ``mc_phyupd_ack``                                command engine, write line (ch0)             4.5
-4   ``trn_rst_n``                                    code store, active registers                 9.4
-5   mux, owed read enables of the unit               code store, code move                        9.4
-6   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    11.2
-7   mux, owed read enables of the unit               code store, code move                        13.3
-8   sequencer runner, task rank                      re-centring range, lane maximum (stage 1)    14.3
-9   ``mc_ma[1]``                                     ``phy_ma[1]``                                14.3
-10  ``mc_cmd[1]``                                    ``phy_cmd[1]``                               14.5
+1   mux, owed read enables of the controller         code store, code move                        8.7
+2   mux, owed read enables of the controller         code store, code move                        8.7
+3   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
+4   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
+5   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
+6   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.2
+7   mux, owed read enables of the controller         code store, code move                        13.8
+8   mux, owed read enables of the controller         code store, code move flag                   14.6
+9   ``trn_rst_n``                                    ``pready``                                   23.5
+10  ``trn_rst_n``                                    ``prdata[22]``                               48.1
 === ================================================ ============================================ ==========
 
-The paths from ``mc_phyupd_ack`` pass the window's acknowledge check into the engines' first command, which
-must see a withdrawal in the cycle in which the acknowledge falls. The paths from the owed enables pass the
-in-flight test that holds code moves to the gaps between bursts, and those into the lane maximum select the
-rank's tracked codes and add rd_dqs to each rd_dq before the maximum tree of a lane. The mission path takes
-about 112 ps of the unit's 375 ps, port buffers included.
+The paths from the owed enables pass the in-flight test that holds code moves to the gaps between bursts. The
+paths from ``mc_phyupd_ack`` pass the window's acknowledge check into the engines' first command, which must
+see a withdrawal in the cycle in which the acknowledge falls. The paths from ``trn_rst_n`` are the reset gating
+of the APB outputs that the specification requires in every cycle of the reset. The mission path takes
+about 112 ps of the unit's 525 ps, port buffers included, and the rest is kept for the hold buffers that layout
+adds there.

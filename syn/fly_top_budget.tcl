@@ -13,9 +13,11 @@ set port_max_delay [expr {0.3 * $clk_period}]
 set port_min_delay 20
 
 # the phy interface passes the controller, the training unit and the phy in one cycle, each
-# way, from register to register on the same clock tree
+# way, from register to register on the same clock tree. the unit's share also holds the hold
+# buffers of its port-to-port paths, because layout times their two ends against the whole
+# spread of the unit's own tree, about 100 ps at the fast corner
 set phy_share_controller 900
-set phy_share_unit 375
+set phy_share_unit 525
 set phy_share_phy [expr {$clk_period - $phy_share_controller - $phy_share_unit}]
 
 # ports are driven and loaded like those of a neighbouring block of the same library, and a
