@@ -37,6 +37,13 @@ set_input_delay -min $port_min_delay -clock clk_ports $mission_inputs
 set_output_delay -max $phy_share_phy -clock clk_ports $mission_outputs
 set_output_delay -min $port_min_delay -clock clk_ports $mission_outputs
 
+# port-to-port paths run between registers of the neighbours, whose skew the uncertainty
+# covers, so they are timed without the port clock's latency, which follows this block's
+# tree. the exception drops the uncertainty along with the latency, so its limits hold it
+set through_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_max_delay -ignore_clock_latency -from $through_inputs -to [all_outputs] [expr {$clk_period - $setup_uncertainty}]
+set_min_delay -ignore_clock_latency -from $through_inputs -to [all_outputs] $hold_uncertainty
+
 # port drive, load and transitions
 set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin [delete_from_list [all_inputs] [get_ports clk]]
 set_load $port_load [all_outputs]
