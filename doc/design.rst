@@ -308,7 +308,8 @@ Timing
 
 The design is synthesized for one clock of 1875 ps at the slow corner, with the port budgets below. Long paths
 are cut by registers that do not change the latencies of the test plan (AR to ACT in four cycles, PHY read
-data to R in three), and no path has a timing exception.
+data to R in three). The synthesis constraints have no timing exception, and the layout constraints have one,
+on the paths from port to port (see Port budgets).
 
 * Each front end holds a registered copy of the address map, with a one-hot source select per DRAM address
   bit and the device rules folded in, and of the capacity and the capacity less one. The AR and AW decisions
@@ -349,13 +350,23 @@ PHY             450        the unit's ``phy_*`` outputs to a PHY register, or a 
 The handshakes between the controller and the unit (frequency change and PHY update) have no PHY part, so the
 unit gets 975 ps of their cycle. The unit's other PHY ports (codes, samples, votes and the PLL) give 30 % of the
 cycle to the PHY, as the SoC ports do. Each part holds the clock uncertainty and layout reserve of its own
-block. The unit's part is wider than its mission path needs (about 112 ps), because layout times the two ends of
-a path from port to port against the whole spread of the unit's clock tree, about 100 ps at the fast corner, and
-the hold buffers of those paths must fit in it. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``,
-every output drives 4 fF, and no transition may exceed 187.5 ps, a tenth of the period. The synthesis and layout
-constraints of both tops take these figures from ``syn/fly_top_budget.tcl``. In synthesis the SoC ports are
-timed from the clock's source, and the PHY interface from the registers' edge, because the unit's and the PHY's
-registers sit on this block's clock tree. Layout times every port from the registers' edge.
+block. The unit's part is wider than its mission path needs (about 112 ps), and the hold buffers of those paths
+must fit in it. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, every output drives 4 fF, and no
+transition may exceed 187.5 ps, a tenth of the period. The synthesis and layout constraints of both tops take
+these figures from ``syn/fly_top_budget.tcl``. In synthesis the SoC ports are timed from the clock's source, and
+the PHY interface from the registers' edge, because the unit's and the PHY's registers sit on this block's clock
+tree. Layout times every port from the registers' edge, with a virtual clock whose latency follows the block's
+tree from clock tree synthesis on.
+
+A path from an input port to an output port runs between registers of two neighbouring blocks, whose skew
+the clock uncertainty covers, and not between registers of this block's tree. The layout constraints of both
+tops therefore time every such path without clock latency, by a maximum delay of the period less the setup
+uncertainty (1825 ps) and a minimum delay of the hold uncertainty (50 ps), from every input but ``clk`` to
+every output. The port delays stay, so these paths get the figures of an ideal clock. Without the exception
+a path from port to port was launched at the tree's late latency and captured at its early one, and the
+reverse for hold, which cost about 136 ps in the controller and 103 ps in the unit. Paths between a port and
+a register keep the latency. Synthesis and ``make chain`` time these paths with ideal clocks, where the
+exception changes no figure, so their constraints go without it.
 
 ``rst_n`` reaches the block at 562.5 ps and gates every valid and request output of the PHY port in the same
 cycle, so its first buffers must hand it to those gates within the controller's 900 ps, and these gates are the

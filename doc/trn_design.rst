@@ -506,3 +506,7 @@ see a withdrawal in the cycle in which the acknowledge falls. The paths from ``t
 of the APB outputs that the specification requires in every cycle of the reset. The mission path takes
 about 112 ps of the unit's 525 ps, port buffers included, and the rest is kept for the hold buffers that layout
 adds there.
+
+In layout, the ports are timed against a virtual clock that follows the unit's clock tree, and every path
+from an input port to an output port (the mission path, and the resets to the outputs that they gate) is
+timed without clock latency, by the exception of the controller design's Port budgets section.

@@ -14,8 +14,7 @@ set port_min_delay 20
 
 # the phy interface passes the controller, the training unit and the phy in one cycle, each
 # way, from register to register on the same clock tree. the unit's share also holds the hold
-# buffers of its port-to-port paths, because layout times their two ends against the whole
-# spread of the unit's own tree, about 100 ps at the fast corner
+# buffers of its port-to-port paths
 set phy_share_controller 900
 set phy_share_unit 525
 set phy_share_phy [expr {$clk_period - $phy_share_controller - $phy_share_unit}]
