@@ -56,6 +56,12 @@ cd "$out"
 eqcheck --config job.yaml > run.log 2>&1
 rc=$?
 tail -n 5 run.log
+
+# exit 0 passes only with the verdict of the report beside it
+if [ $rc -eq 0 ] && ! grep -q -E '"verdict" *: *"EQUIVALENT"' report.json 2> /dev/null; then
+  echo "eqcheck: exit 0, but $out/report.json holds no EQUIVALENT verdict"
+  exit 3
+fi
 case $rc in
   0) echo "eqcheck: equivalent" ;;
   1) echo "eqcheck: not equivalent (exit 1, $out/eqcheck.log)" ;;

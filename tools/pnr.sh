@@ -52,5 +52,12 @@ fi
 status=0
 python3 "$root/syn/pnr/report.py" "$build/flow" "$top" || status=1
 TOP=$top bash "$root/tools/eqcheck.sh" "$build/flow/results/asap7/$top/base/6_final.v" \
-  "$build/synth/stages" "$build/src/$top.f" "$build/eqcheck" || status=1
+  "$build/synth/stages" "$build/src/$top.f" "$build/eqcheck" > "$build/eqcheck.txt" 2>&1 || status=1
+cat "$build/eqcheck.txt"
+
+# a run that ends without its verdict line is no pass
+if ! grep -qx "eqcheck: equivalent" "$build/eqcheck.txt"; then
+  echo "layout: the routed netlist was not proved equal to its rtl"
+  status=1
+fi
 exit $status
