@@ -18,8 +18,10 @@ done > "$out/$top.f"
 # the training unit is laid out as built
 [ "$top" = fly_top ] || exit 0
 
-# queue depths at a quarter, with every port, width, channel, rank and bank as built
-sizes="AR_DEPTH=8 AR_HP_RSV=2 AW_DEPTH=4 RDQ_DEPTH=8 RDQ_HP_RSV=2 WRQ_DEPTH=4 SLOTS=4 SLOTS_HP=2"
+# queue depths at a quarter, with every port, width, channel, rank and bank as built. the six
+# high-priority read slots stay as built, because fewer cannot cover a slot's round trip and a
+# long high-priority read under load would then miss its bound
+sizes="AR_DEPTH=8 AR_HP_RSV=2 AW_DEPTH=4 RDQ_DEPTH=8 RDQ_HP_RSV=2 WRQ_DEPTH=4 SLOTS=8 SLOTS_HP=6"
 
 package="$out/rtl/fly_pkg.sv"
 for pair in $sizes; do
