@@ -108,6 +108,7 @@ module fly_sched
   logic     [NUM_RANKS-1:0]                hp_want;
   logic     [NUM_RANKS-1:0][NUM_BANKS-1:0] pending;
   logic     [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_pending;
+  logic     [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_kept;
   logic     [RDQ_DEPTH-1:0]                rd_live;
   logic     [RDQ_DEPTH-1:0]                rd_dram;
   logic     [RDQ_DEPTH-1:0]                rd_free;
@@ -175,6 +176,7 @@ module fly_sched
       .bank_row      (bank_row),
       .bank_idle     (bank_idle),
       .bank_pending  (pending),
+      .bank_kept     (hp_kept),
       .rank_pd       (rank_pd),
       .rank_sr       (rank_sr),
       .rd_cas_q      (rd_cas),
@@ -227,7 +229,6 @@ module fly_sched
   logic [RDQ_DEPTH-1:0] rd_old_cas_other;
   logic [RDQ_DEPTH-1:0] rd_old_bank;
   logic [RDQ_DEPTH-1:0] rd_hp_hit;
-  logic [RDQ_DEPTH-1:0] rd_hp_keep;
   logic [RDQ_DEPTH-1:0] rd_rd_hit;
   logic [RDQ_DEPTH-1:0] rd_ref_target;
   logic [WRQ_DEPTH-1:0] wr_hp_act;
@@ -236,7 +237,6 @@ module fly_sched
   logic [WRQ_DEPTH-1:0] wr_old_cas_other;
   logic [WRQ_DEPTH-1:0] wr_old_bank;
   logic [WRQ_DEPTH-1:0] wr_hp_hit;
-  logic [WRQ_DEPTH-1:0] wr_hp_keep;
   logic [WRQ_DEPTH-1:0] wr_wr_hit;
   logic [WRQ_DEPTH-1:0] wr_ref_target;
 
@@ -278,13 +278,13 @@ module fly_sched
       .wr_ready_any(wr_ready_any),
       .pending_q(pending),
       .hp_pending_q(hp_pending),
+      .hp_kept(hp_kept),
       .rd_hp_act_q(rd_hp_act),
       .rd_hp_pre_q(rd_hp_pre),
       .rd_hp_cas_other_q(rd_hp_cas_other),
       .rd_old_cas_other_q(rd_old_cas_other),
       .rd_old_bank_q(rd_old_bank),
       .rd_hp_hit_q(rd_hp_hit),
-      .rd_hp_keep_q(rd_hp_keep),
       .rd_rd_hit_q(rd_rd_hit),
       .rd_ref_target_q(rd_ref_target),
       .wr_hp_act_q(wr_hp_act),
@@ -293,7 +293,6 @@ module fly_sched
       .wr_old_cas_other_q(wr_old_cas_other),
       .wr_old_bank_q(wr_old_bank),
       .wr_hp_hit_q(wr_hp_hit),
-      .wr_hp_keep_q(wr_hp_keep),
       .wr_wr_hit_q(wr_wr_hit),
       .wr_ref_target_q(wr_ref_target)
   );
@@ -384,7 +383,6 @@ module fly_sched
       .rd_old_cas_other(rd_old_cas_other),
       .rd_old_bank(rd_old_bank),
       .rd_hp_hit(rd_hp_hit),
-      .rd_hp_keep(rd_hp_keep),
       .rd_rd_hit(rd_rd_hit),
       .rd_ref_target(rd_ref_target),
       .wr_hp_act(wr_hp_act),
@@ -393,7 +391,6 @@ module fly_sched
       .wr_old_cas_other(wr_old_cas_other),
       .wr_old_bank(wr_old_bank),
       .wr_hp_hit(wr_hp_hit),
-      .wr_hp_keep(wr_hp_keep),
       .wr_wr_hit(wr_wr_hit),
       .wr_ref_target(wr_ref_target),
       .hp_pending(hp_pending),

@@ -30,7 +30,6 @@ module fly_sched_cand
     input logic [DEPTH-1:0] old_cas_other,
     input logic [DEPTH-1:0] old_bank,
     input logic [DEPTH-1:0] hp_hit,
-    input logic [DEPTH-1:0] hp_keep,
     input logic [DEPTH-1:0] queue_hit,
     input logic [DEPTH-1:0] ref_target,
 
@@ -122,7 +121,6 @@ module fly_sched_cand
       blocked = blocked || (!hp[i] && !old[i] && cas[i] && old_cas_other[i]);
       blocked = blocked || (!hp[i] && !old[i] && cas[i] && old_bank[i]);
       blocked = blocked || (pre[i] && hp_hit[i] && !(escape && old[i]));
-      blocked = blocked || (!hp[i] && (act[i] || pre[i]) && hp_keep[i]);
       blocked = blocked || (!hp[i] && !old[i] && pre[i] && queue_hit[i]);
 
       // the rule masks show a high-priority act, pre or cas two cycles late,

@@ -228,9 +228,9 @@ bind fly_sched fly_sched_chk u_chk (
     .rd_pick       (u_pick.u_rd_cand.sel),
     .rd_hp         (rd_hp),
     .rd_row        (rd_act | rd_pre),
-    .rd_kept       (rd_hp_keep),
+    .rd_kept       (u_rules.rd_hp_keep_q),
     .wr_pick       (u_pick.u_wr_cand.sel),
     .wr_hp         (wr_hp),
     .wr_row        (wr_act | wr_pre),
-    .wr_kept       (wr_hp_keep)
+    .wr_kept       (u_rules.wr_hp_keep_q)
 );

@@ -41,6 +41,7 @@ module fly_sched_elig
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            bank_open,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0][ROW_W-1:0] bank_row,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            bank_idle,
+    input logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            bank_kept,
     input logic [NUM_RANKS-1:0][NUM_BANKS-1:0]            bank_pending,
     input logic [NUM_RANKS-1:0]                           rank_pd,
     input logic [NUM_RANKS-1:0]                           rank_sr,
@@ -114,12 +115,14 @@ module fly_sched_elig
       logic same_row;
       logic may_open;
       logic dram;
+      logic kept;
       r = rd_entry[i].addr.rank;
       b = rd_entry[i].addr.bank;
       open = bank_open[r][b];
       same_row = bank_row[r][b] == rd_entry[i].addr.row;
       may_open = !rd_entry[i].blocked || rd_entry[i].hp;
       dram = rd_valid[i] && !rd_entry[i].fwd;
+      kept = bank_kept[r][b] && !rd_entry[i].hp;
 
       rd_fwd[i] = rd_valid[i] && rd_entry[i].fwd && !rd_entry[i].blocked;
       rd_hit[i] = dram && open && same_row;
@@ -128,7 +131,7 @@ module fly_sched_elig
       rd_pre[i] = dram && may_open && open && !same_row;
 
       rd_ok_d[i] = (rd_fwd[i] && fwd_ok) || (rd_cas[i] && rd_ok[r][b])
-                 || (rd_act[i] && act_ok[r][b]) || (rd_pre[i] && pre_ok[r][b]);
+                 || (rd_act[i] && act_ok[r][b] && !kept) || (rd_pre[i] && pre_ok[r][b] && !kept);
     end
   end
 
@@ -147,20 +150,22 @@ module fly_sched_elig
       logic same_row;
       logic may_open;
       logic cas_ok;
+      logic kept;
       r = wr_entry[i].addr.rank;
       b = wr_entry[i].addr.bank;
       open = bank_open[r][b];
       same_row = bank_row[r][b] == wr_entry[i].addr.row;
       may_open = !wr_entry[i].blocked || wr_entry[i].hp;
       cas_ok = wr_entry[i].full ? wr_ok[r][b] : mwr_ok[r][b];
+      kept = bank_kept[r][b] && !wr_entry[i].hp;
 
       wr_hit[i] = wr_valid[i] && open && same_row;
       wr_cas[i] = wr_hit[i] && !wr_entry[i].blocked;
       wr_act[i] = wr_valid[i] && may_open && !open;
       wr_pre[i] = wr_valid[i] && may_open && open && !same_row;
 
-      wr_ok_d[i] = (wr_cas[i] && cas_ok) || (wr_act[i] && act_ok[r][b])
-                 || (wr_pre[i] && pre_ok[r][b]);
+      wr_ok_d[i] = (wr_cas[i] && cas_ok) || (wr_act[i] && act_ok[r][b] && !kept)
+                 || (wr_pre[i] && pre_ok[r][b] && !kept);
     end
   end
 

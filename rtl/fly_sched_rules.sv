@@ -47,6 +47,9 @@ module fly_sched_rules
     output logic rd_ready_any,
     output logic wr_ready_any,
 
+    // banks marked for high-priority bursts, as the eligibility stage takes them
+    output logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_kept,
+
     // queued requests per bank
     output logic [NUM_RANKS-1:0][NUM_BANKS-1:0] pending_q,
     output logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_pending_q,
@@ -58,7 +61,6 @@ module fly_sched_rules
     output logic [RDQ_DEPTH-1:0] rd_old_cas_other_q,
     output logic [RDQ_DEPTH-1:0] rd_old_bank_q,
     output logic [RDQ_DEPTH-1:0] rd_hp_hit_q,
-    output logic [RDQ_DEPTH-1:0] rd_hp_keep_q,
     output logic [RDQ_DEPTH-1:0] rd_rd_hit_q,
     output logic [RDQ_DEPTH-1:0] rd_ref_target_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_act_q,
@@ -67,7 +69,6 @@ module fly_sched_rules
     output logic [WRQ_DEPTH-1:0] wr_old_cas_other_q,
     output logic [WRQ_DEPTH-1:0] wr_old_bank_q,
     output logic [WRQ_DEPTH-1:0] wr_hp_hit_q,
-    output logic [WRQ_DEPTH-1:0] wr_hp_keep_q,
     output logic [WRQ_DEPTH-1:0] wr_wr_hit_q,
     output logic [WRQ_DEPTH-1:0] wr_ref_target_q
 );
@@ -104,7 +105,8 @@ module fly_sched_rules
   // A burst's mark is cleared in the cycle its last chunk enters, which the entry
   // itself shows only a cycle later, so the mark is held one cycle more.
   logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep_late_q;
-  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_kept;
+  logic [  RDQ_DEPTH-1:0]              rd_hp_keep_q;
+  logic [  WRQ_DEPTH-1:0]              wr_hp_keep_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
