@@ -346,6 +346,10 @@ Test                                         Content
 ``trn_gap_reads``                            a read every third cycle with tDQSCK drifting one way, for
                                              ``GAP_TIMEOUT`` 8, 24, 41, 64 and 90: the read DQS and gate codes
                                              follow the model within three codes under the reads
+``trn_gap_base``                             as ``trn_gap_writes``, then BASE with ``WIN_PER_STEP`` under the same
+                                             writes, for ``GAP_TIMEOUT`` 8, 33 and 90: every die's d0 equal to
+                                             the delay from its count and every wr_dq code back at its trained
+                                             code, under the writes, ``GAP_TIMEOUT`` + 600 cycles after BUSY falls
 ``trn_osc_switch``, ``trn_osc_switch_far``   with no drift and every wr_dq code at 0x80, a round at set point 1
                                              followed 0 to 12 cycles after its window by a change to set point
                                              0, whose ``OSC_RUN`` is 533 (800 in the second row) against 256:
@@ -490,8 +494,8 @@ window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err
 read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
                             window requested                           ``trk_step_held``, ``trk_wr_gap``,
                                                                        ``trk_wr_window``, ``trk_wr_held``,
-                                                                       ``trn_read_windows``, ``trn_gap_writes``
-                                                                       and ``trn_gap_reads``
+                                                                       ``trn_read_windows``, ``trn_gap_writes``,
+                                                                       ``trn_gap_reads`` and ``trn_gap_base``
 write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``
                             write-eye centre once a round's offsets    (exact against the reference), ``sys_*``
                             are applied                                (``write_accuracy_*``, ``tracking_rounds``)

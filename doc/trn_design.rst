@@ -355,8 +355,10 @@ threshold makes a step pending, and one in the other direction cancels it. The i
 round robin: a read step only while no read burst is in flight on its channel, a write offset or a BASE
 reference only while no write burst is. An item that the store has taken is marked as held until a cycle
 with no burst or command of its kind on its channel, because the store keeps the old tracked codes until then.
-An item pending or held for ``GAP_TIMEOUT`` cycles raises the step-window request, and the step window ends
-when every item pending or held at its start has reached the outputs. Votes are counted only while the
+A BASE reference that waits for its write gap counts as a pending item of its die, and once the store takes it
+the die's write offset is held as above. An item pending or held for ``GAP_TIMEOUT`` cycles raises the
+step-window request, and the step window ends when every item pending or held at its start has reached the
+outputs. Votes are counted only while the
 controller owns the bus. The counters and pending items are cleared by the controller's reset, by turning their
 loop off, by the start of a frequency change and by a change of the active set point, because they belong to the
 old set point's codes. The held marks are cleared by the same events except turning a loop off, because a step

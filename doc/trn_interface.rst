@@ -692,8 +692,9 @@ Steps and write offsets that wait for a gap
 A read step or write offset waits from the cycle in which it becomes pending until it reaches the code
 outputs. After the store has taken it, it still waits in every cycle in which its channel has a burst of its
 kind in flight or a command of its kind on ``phy_cmd`` (reads for a step, writes for an offset), because the
-store holds the tracked codes in such a cycle. If a step or offset waits for ``GAP_TIMEOUT`` cycles (0
-disables this), the unit requests a step window with the tracking deadline. The window applies every pending
+store holds the tracked codes in such a cycle. The write of d0 in the BASE step waits in the same way as a
+write offset, from the cycle in which the tracker has computed it. If a step or offset waits for
+``GAP_TIMEOUT`` cycles (0 disables this), the unit requests a step window with the tracking deadline. The window applies every pending
 step and write offset and ends once every one that waited at its start has reached the outputs. Pending
 steps and write offsets are dropped, and taken ones stop waiting, when a frequency change starts, because the
 load computes the new set point's offsets from the drift state, and none becomes pending until the change

@@ -42,7 +42,10 @@ module fly_trn_track
   logic                                                       round_active;
   logic                                                       round_done;
   logic                                                       round_ev;
+  logic                                                       round_wr_wait;
   logic                                                       round_wr_valid;
+  logic                                                       round_taken;
+  logic [     DIE_W-1:0]                                      round_die;
   logic                                                       round_valid;
   logic [      CH_W-1:0]                                      round_ch;
   logic [    RANK_W-1:0]                                      round_rank;
@@ -216,6 +219,7 @@ module fly_trn_track
     .d0        (die_d0),
     .wr_off    (die_wr_off),
     .delay     (drift.d),
+    .wr_wait   (round_wr_wait),
     .wr_valid  (round_wr_valid),
     .wr_ready  (code.ready),
     .wr_ch     (round_ch),
@@ -241,6 +245,9 @@ module fly_trn_track
     end
   end
 
+  assign round_die   = DIE_W'((int'(round_ch) * NUM_RANKS + int'(round_rank)) * LANES + int'(round_lane));
+  assign round_taken = rst_n && round_valid && code.ready;
+
   assign vote_clear = !mc_rst_n || trk.fc_busy || cfg.fill || codes.active_sp != sp_q;
 
   fly_trn_track_vote u_vote (
@@ -261,6 +268,9 @@ module fly_trn_track
     .off_die       (off_die),
     .off_keep      (off_keep),
     .off_value     (off_value),
+    .ref_wait      (round_wr_wait && !trk.osc_abort),
+    .ref_taken     (round_taken),
+    .ref_die       (round_die),
     .rd_cmd        (mon.rd_cmd),
     .rd_inflight   (mon.rd_inflight),
     .wr_cmd        (mon.wr_cmd),

@@ -83,6 +83,8 @@ module fly_trn_track_chk
   logic [   CH_W-1:0] step_ch_q;
   logic [ ITEM_W-1:0] step_sel_q;
   logic               item_taken_q;
+  logic               ref_taken_q;
+  logic [ ITEM_W-1:0] ref_item_q;
   logic               step_gone_q;
   logic               owner_q;
   logic               due_q;
@@ -113,6 +115,8 @@ module fly_trn_track_chk
     step_ch_q      <= code_ch;
     step_sel_q     <= step_sel;
     item_taken_q   <= (step_write || offset_write) && code_ready && !step_clear;
+    ref_taken_q    <= round_write && code_ready && !step_clear;
+    ref_item_q     <= ITEM_W'(STEPS + (int'(code_ch) * NUM_RANKS + int'(code_rank)) * LANES + int'(code_index));
     step_gone_q    <= !step_kept;
     owner_q        <= owner;
     due_q          <= |step_due;
@@ -205,6 +209,9 @@ module fly_trn_track_chk
   // a taken step or offset waits until its channel is free of the bursts that hold its codes
   a_held_taken :
   assert property (item_taken_q |-> held[step_sel_q]);
+  // and so does a base reference, which clears the write offset of its die
+  a_held_ref :
+  assert property (ref_taken_q |-> held[ref_item_q]);
 
   // the drift state holds through a frequency change, once moves already on their way have landed. It is
   // unknown until the first fill, so the comparison is a case equality.

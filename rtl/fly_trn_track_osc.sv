@@ -40,6 +40,7 @@ module fly_trn_track_osc
   output logic [NUM_CH-1:0][NUM_RANKS-1:0][LANES-1:0][PS_W-1:0] delay,
 
   // reference write of a base round
+  output logic              wr_wait,
   output logic              wr_valid,
   input  logic              wr_ready,
   output logic [  CH_W-1:0] wr_ch,
@@ -451,7 +452,8 @@ module fly_trn_track_osc
   assign round_ev  = round_ev_q;
   assign confirm   = confirm_q;
   // a new reference clears the write offset, so it waits for a write gap as an offset does
-  assign wr_valid  = state_q == S_WRITE && !dropped_q && !hold && wr_gap[entry_ch[entry]];
+  assign wr_wait   = state_q == S_WRITE && !dropped_q && !hold;
+  assign wr_valid  = wr_wait && wr_gap[entry_ch[entry]];
   assign wr_ch     = entry_ch[entry];
   assign wr_rank   = entry_rank[entry];
   assign wr_lane   = entry_lane[entry];

@@ -25,6 +25,11 @@ module fly_trn_track_vote
   input logic                                      off_keep,
   input logic [                         OFF_W-1:0] off_value,
 
+  // reference write of a base round, which clears the die's write offset
+  input logic                                      ref_wait,
+  input logic                                      ref_taken,
+  input logic [$clog2(NUM_CH*NUM_RANKS*LANES)-1:0] ref_die,
+
   // reads and writes on the phy side, and the bus owner
   input logic [NUM_CH-1:0] rd_cmd,
   input logic [NUM_CH-1:0] rd_inflight,
@@ -79,6 +84,8 @@ module fly_trn_track_vote
   logic  [  ITEMS-1:0][       LANE_W-1:0] item_lane;
   logic  [  ITEMS-1:0]                    pending;
   logic  [  ITEMS-1:0]                    pending_next;
+  logic  [  ITEMS-1:0]                    ref_pending;
+  logic  [  ITEMS-1:0]                    ref_done;
   logic  [  ITEMS-1:0]                    item_hold;
   logic  [  ITEMS-1:0]                    held_q;
   logic  [  ITEMS-1:0]                    held_next;
@@ -87,6 +94,7 @@ module fly_trn_track_vote
   logic  [  ITEMS-1:0][GAP_TIMEOUT_W-1:0] age_q;
   logic  [  ITEMS-1:0]                    candidate;
   logic  [  ITEMS-1:0]                    timed_out;
+  logic  [  ITEMS-1:0]                    ref_late;
   logic  [  ITEMS-1:0]                    held_late;
   logic  [  ITEMS-1:0]                    overdue;
   logic  [  ITEMS-1:0]                    taken;
@@ -144,6 +152,8 @@ module fly_trn_track_vote
     assign item_rank[e] = RANK_W'(R);
     assign item_lane[e] = LANE_W'(L);
     assign item_hold[e] = rd_hold[C];
+    assign ref_pending[e] = 1'b0;
+    assign ref_done[e]    = 1'b0;
     assign entry_gate[e] = P == LOOP_GATE;
 
     // votes of the unit's own reads are not counted
@@ -207,6 +217,10 @@ module fly_trn_track_vote
     assign item_lane[S] = LANE_W'(L);
     assign item_hold[S] = wr_hold[C];
 
+    // The base round writes the reference itself, but the write waits and is held as an offset is.
+    assign ref_pending[S] = ref_wait && ref_die == $bits(ref_die)'(d);
+    assign ref_done[S]    = ref_taken && ref_die == $bits(ref_die)'(d);
+
     assign hit = off_valid && off_die == $bits(off_die)'(d);
     assign set = hit && off_keep;
     assign pending[S]      = wr_pend_q[d];
@@ -233,9 +247,9 @@ module fly_trn_track_vote
   // on its channel, because the store holds the tracked codes until then. Unbroken bursts after the gap
   // that took it would otherwise keep it off the outputs with nothing left to ask for a window.
   for (genvar s = 0; s < ITEMS; s++) begin : g_held
-    assign held_next[s]    = taken[s] || (held_q[s] && item_hold[s]);
-    assign waiting[s]      = pending[s] || held_q[s];
-    assign waiting_next[s] = pending_next[s] || held_next[s];
+    assign held_next[s]    = taken[s] || ref_done[s] || (held_q[s] && item_hold[s]);
+    assign waiting[s]      = pending[s] || ref_pending[s] || held_q[s];
+    assign waiting_next[s] = pending_next[s] || (ref_pending[s] && !ref_done[s]) || held_next[s];
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -257,8 +271,9 @@ module fly_trn_track_vote
     end
 
     assign timed_out[s] = pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
+    assign ref_late[s]  = ref_pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
     assign held_late[s] = held_q[s] && item_hold[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
-    assign overdue[s]   = timed_out[s] || held_late[s];
+    assign overdue[s]   = timed_out[s] || ref_late[s] || held_late[s];
     assign taken[s]     = step_valid && step_ready && sel == ITEM_W'(s);
   end
 

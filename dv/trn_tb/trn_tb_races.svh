@@ -295,6 +295,86 @@
     expect_errors('0, "read steps under unbroken reads");
   endtask
 
+  // write codes at the ports against the trained codes with no offset, and d0 against each lane's count
+  task automatic check_base_out(tb_codes_t stored[NUM_CH], string what);
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [31:0] counts;
+      logic [63:0] w;
+      tb_codes_t got;
+      got = port_codes(c, 0);
+      reg_read(R_OSC_COUNT + 12'(8 * c), counts);
+      win_read(0, c, 0, CW_REF, w);
+      checks++;
+      for (int l = 0; l < LANES; l++) begin
+        int m;
+        m = delay_of(int'(cfg.sp[0].osc_ps), int'(counts[16*(cfg.byte_mode ? l : 0)+:16]));
+        if (int'(w[16*l+:16]) != m)
+          fail($sformatf("%s: ch%0d lane %0d d0 %0d, the BASE count gives %0d", what, c, l, w[16*l+:16], m));
+        for (int b = 0; b < LANE_BITS; b++) begin
+          if (got.wr_dq[l][b] !== stored[c].wr_dq[l][b]) begin
+            fail($sformatf("%s: ch%0d lane %0d bit %0d write code %0d, trained %0d with the offset cleared", what, c,
+                           l, b, got.wr_dq[l][b], stored[c].wr_dq[l][b]));
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  // BASE in a window of its own under a write every third cycle, after a round has moved the write offsets. The
+  // reference writes land after the window, so each clears its lane's offset through a step window.
+  task automatic test_gap_base(int gaps[$]);
+    tb_codes_t stored[NUM_CH];
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    short_gaps();
+    cfg.osc_en = 1;
+    cfg.osc_threshold = 1;
+    cfg.osc_limit = 400;
+    program_tracking();
+    irq_clear();
+    for (int c = 0; c < NUM_CH; c++) read_rank(0, c, 0, stored[c]);
+    tb_trn_top.u_mc.stream_every = 3;
+    tb_trn_top.u_mc.stream_reads = 0;
+    tb_trn_top.u_mc.upd_ack_after = 4;
+    cfg.win_per_step = 1;
+    cfg.target_sp = 0;
+    cfg.steps = S_BASE;
+    cfg.start_ranks = 2'b01;
+    cfg.start_chs = 2'b11;
+
+    foreach (gaps[i]) begin
+      int writes;
+      cfg.gap_timeout = 16'(gaps[i]);
+      reg_write(R_VOTE, {cfg.gap_timeout, cfg.gate_threshold, cfg.vote_threshold});
+      tb_trn_top.u_mc.stream_on = 1;
+      cycles(100);
+      step_delays((i % 2 == 0) ? 40.0 : -40.0);
+      reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_ROUND));
+      command(CMD_OSC_NOW);
+      wait_round($sformatf("GAP_TIMEOUT %0d", gaps[i]));
+      cycles(gaps[i] + 600);
+      check_offsets_out(stored, $sformatf("GAP_TIMEOUT %0d, offsets before BASE", gaps[i]));
+
+      reg_write(R_TRAIN, train_word(cfg));
+      reg_write(R_IRQ_STATUS, 32'(1) << (IRQ_EV0 + EV_DONE));
+      command(CMD_START);
+      wait_idle(ST_BUSY, 20000, $sformatf("GAP_TIMEOUT %0d, BASE under writes", gaps[i]), 16);
+      writes = tb_trn_top.u_mc.writes_done;
+      cycles(gaps[i] + 600);
+      checks++;
+      if (tb_trn_top.u_mc.writes_done - writes < 100) fail($sformatf("GAP_TIMEOUT %0d: the write stream stalled", gaps[i]));
+      check_base_out(stored, $sformatf("GAP_TIMEOUT %0d, BASE under writes", gaps[i]));
+      tb_trn_top.u_mc.stream_on = 0;
+      cycles(100);
+      check_base_out(stored, $sformatf("GAP_TIMEOUT %0d, BASE, writes stopped", gaps[i]));
+      for (int c = 0; c < NUM_CH; c++) read_rank(0, c, 0, stored[c]);
+    end
+    expect_errors('0, "BASE under unbroken writes");
+  endtask
+
   // every wr_dq code of a set point, DMI included, through the code window
   task automatic set_wr_dq(int s, logic [7:0] code);
     for (int c = 0; c < NUM_CH; c++) begin

@@ -1947,6 +1947,7 @@
       "withdraw_traffic": test_withdraw_traffic(8, 55);
       "gap_writes": test_gap_writes(8, 90);
       "gap_reads": test_gap_reads('{8, 24, 41, 64, 90});
+      "gap_base": test_gap_base('{8, 33, 90});
       "osc_switch": test_osc_switch(533, 0, 12);
       "osc_switch_far": test_osc_switch(800, 0, 12);
       "cbt_cut": test_cbt_cut();

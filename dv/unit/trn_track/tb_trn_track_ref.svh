@@ -92,6 +92,11 @@ function automatic bit wr_held(input int c);
   return u_mon_if.wr_inflight[c] || u_mon_if.wr_cmd[c];
 endfunction
 
+// the reference write of a base round, offered by the tracker and waiting for a write gap
+function automatic bit base_wait(input int c, input int r, input int l);
+  return rst_n && u_dut.round_wr_wait && !u_trk_if.osc_abort && int'(u_dut.round_die) == (c * NUM_RANKS + r) * LANES + l;
+endfunction
+
 // a step or offset is overdue while it is pending, or taken and still held off the outputs
 function automatic bit ref_timed_out();
   int gap_timeout;
@@ -103,7 +108,10 @@ function automatic bit ref_timed_out();
     end
   end
   foreach (ref_wpend[c, r, l]) begin
-    if ((ref_wpend[c][r][l] || (ref_wheld[c][r][l] && wr_held(c))) && ref_wage[c][r][l] >= gap_timeout) return 1'b1;
+    if ((ref_wpend[c][r][l] || base_wait(c, r, l) || (ref_wheld[c][r][l] && wr_held(c)))
+        && ref_wage[c][r][l] >= gap_timeout) begin
+      return 1'b1;
+    end
   end
   return 1'b0;
 endfunction
@@ -141,8 +149,10 @@ endfunction
 always @(posedge clk) begin : ref_loops
   bit taken        [NUM_CH][NUM_RANKS][LANES][LOOPS];
   bit wr_taken     [NUM_CH][NUM_RANKS][LANES];
+  bit d0_taken     [NUM_CH][NUM_RANKS][LANES];
   bit waiting;
   bit held;
+  bit based;
   bit clamp;
   bit timed_out;
   bit sp_changed;
@@ -204,6 +214,7 @@ always @(posedge clk) begin : ref_loops
   // an accepted step must be pending in the reference, and is refused at a clamp
   foreach (taken[c2, r2, l2, p2]) taken[c2][r2][l2][p2] = 1'b0;
   foreach (wr_taken[c2, r2, l2]) wr_taken[c2][r2][l2] = 1'b0;
+  foreach (d0_taken[c2, r2, l2]) d0_taken[c2][r2][l2] = 1'b0;
   if (u_code_if.valid && u_code_if.field inside {F_RD_OFF, F_GATE_OFF}) begin
     c = int'(u_code_if.ch);
     if (u_mon_if.rd_inflight[c]) fail($sformatf("read step on channel %0d during a read", c));
@@ -278,6 +289,7 @@ always @(posedge clk) begin : ref_loops
                      exp_m[c][r][l]));
     end
     exp_d0_due[c][r][l] = 1'b0;
+    d0_taken[c][r][l]   = 1'b1;
     ref_q[c][r].d0[l]   = u_code_if.value;
     ref_off_wr[c][r][l] = 0;
   end
@@ -341,8 +353,9 @@ always @(posedge clk) begin : ref_loops
       ref_wflush[c2][r2][l2] = 1'b0;
       continue;
     end
-    waiting = ref_wpend[c2][r2][l2] || ref_wheld[c2][r2][l2];
-    held    = wr_taken[c2][r2][l2] || (ref_wheld[c2][r2][l2] && wr_held(c2));
+    waiting = ref_wpend[c2][r2][l2] || ref_wheld[c2][r2][l2] || base_wait(c2, r2, l2);
+    held    = wr_taken[c2][r2][l2] || d0_taken[c2][r2][l2] || (ref_wheld[c2][r2][l2] && wr_held(c2));
+    based   = base_wait(c2, r2, l2) && !d0_taken[c2][r2][l2];
     ref_wheld[c2][r2][l2] = held;
     kept = !wr_taken[c2][r2][l2] && ref_wpend[c2][r2][l2];
     if (set) begin
@@ -351,9 +364,9 @@ always @(posedge clk) begin : ref_loops
     end else begin
       ref_wpend[c2][r2][l2] = kept && !hit;
     end
-    if (!waiting || (!ref_wpend[c2][r2][l2] && !held)) ref_wage[c2][r2][l2] = 0;
+    if (!waiting || (!ref_wpend[c2][r2][l2] && !held && !based)) ref_wage[c2][r2][l2] = 0;
     else if (ref_wage[c2][r2][l2] < 65535) ref_wage[c2][r2][l2]++;
-    if ((!ref_wpend[c2][r2][l2] && !held) || !u_mon_if.owner) ref_wflush[c2][r2][l2] = 1'b0;
+    if ((!ref_wpend[c2][r2][l2] && !held && !based) || !u_mon_if.owner) ref_wflush[c2][r2][l2] = 1'b0;
   end
 
   // a fill clears the drift state and the offsets
@@ -392,7 +405,7 @@ endtask
 // everything pending or held at go is on the outputs before done
 task automatic ref_flush_start();
   foreach (ref_flush[c, r, l, p]) ref_flush[c][r][l][p] = ref_pend[c][r][l][p] != 0 || ref_held[c][r][l][p];
-  foreach (ref_wflush[c, r, l]) ref_wflush[c][r][l] = ref_wpend[c][r][l] || ref_wheld[c][r][l];
+  foreach (ref_wflush[c, r, l]) ref_wflush[c][r][l] = ref_wpend[c][r][l] || ref_wheld[c][r][l] || base_wait(c, r, l);
 endtask
 
 function automatic int flush_left();
