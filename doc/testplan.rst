@@ -419,6 +419,9 @@ Rows                                         Content
 ``trk_wr_*``, ``trk_fc_busy``                write offsets in write gaps and in step windows, an offset held off
                                              the outputs by unbroken writes, and pending work dropped and the
                                              drift state held during a frequency change
+``trk_reset_held``                           a write offset and a read step held off the outputs by unbroken
+                                             bursts through a reset of the unit alone, both on the outputs
+                                             through the step window requested after the reset
 ``trk_step_clamp``, ``trk_moves``,           refused steps at a clamp, drift sums from the store's moves, and the
 ``trk_rank_reset``                           rank state through a reset of the unit
 ``trk_sr_*``, ``trk_sp_change``              rank state and requests after an exit, and a change of set point
@@ -494,6 +497,7 @@ window end                  deadline + ``TIMEOUT`` + 32 cycles from    ``trn_err
 read step or write offset   applied within ``GAP_TIMEOUT`` or a step   ``trk_step_gap``, ``trk_step_window``,
                             window requested                           ``trk_step_held``, ``trk_wr_gap``,
                                                                        ``trk_wr_window``, ``trk_wr_held``,
+                                                                       ``trk_reset_held``,
                                                                        ``trn_read_windows``, ``trn_gap_writes``,
                                                                        ``trn_gap_reads`` and ``trn_gap_base``
 write tracking accuracy     ``OSC_THRESHOLD`` + 1 codes of the model's ``trn_track_accuracy``, ``trn_osc_drift*``

@@ -33,7 +33,8 @@ Reset of the unit
 comparators, the eye finder, the tracking counters and timers, and every register of `Registers`_ (they
 return to their reset values). The code store, the offsets and the drift state (see `Drift state and
 offsets`_) are data state and keep their contents, and so does ``STATUS.ACTIVE_SP``. The owner queue of the
-read data and the rank power state are reset by ``mc_rst_n`` alone. A reset of the unit alone in mission mode therefore leaves the PHY's codes, the DRAM and
+read data, the rank power state and the wait of each step, write offset or BASE reference that the store has
+already taken (see `Steps and write offsets that wait for a gap`_) are reset by ``mc_rst_n`` alone. A reset of the unit alone in mission mode therefore leaves the PHY's codes, the DRAM and
 the controller's traffic untouched. The store's data has no reset at all, so software fills it with the
 default codes after power-up (see `Programming sequence`_).
 
@@ -698,7 +699,9 @@ write offset, from the cycle in which the tracker has computed it. If a step or 
 step and write offset and ends once every one that waited at its start has reached the outputs. Pending
 steps and write offsets are dropped, and taken ones stop waiting, when a frequency change starts, because the
 load computes the new set point's offsets from the drift state, and none becomes pending until the change
-ends. ``mc_rst_n`` low and ``CMD.FILL`` do the same.
+ends. ``mc_rst_n`` low and ``CMD.FILL`` do the same. ``trn_rst_n`` drops the pending ones, which a later round
+or vote makes again. One that the store has taken goes on waiting through it, and its ``GAP_TIMEOUT`` is
+counted again from the first cycle after the reset.
 
 Re-centring
 ~~~~~~~~~~~

@@ -236,13 +236,10 @@ module fly_trn_track
   );
 
   // read loops and write offsets. Votes, steps and offsets of the old set point are dropped when a
-  // frequency change starts or the active set point changes, because they belong to its codes.
+  // frequency change starts or the active set point changes, because they belong to its codes. The set
+  // point is followed through the unit's reset, as the store keeps it, so the end of a reset is no change.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sp_q <= '0;
-    end else begin
-      sp_q <= codes.active_sp;
-    end
+    sp_q <= codes.active_sp;
   end
 
   assign round_die   = DIE_W'((int'(round_ch) * NUM_RANKS + int'(round_rank)) * LANES + int'(round_lane));

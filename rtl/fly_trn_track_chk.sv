@@ -232,8 +232,9 @@ module fly_trn_track_chk
   for (genvar s = 0; s < ITEMS; s++) begin : g_item
     a_age_max :
     assert property (age[s] == AGE_MAX |=> age[s] == AGE_MAX || age[s] == '0);
+    // the store keeps a taken change through the unit's reset, so the wait goes on through it
     a_held_wait :
-    assert property (held[s] && item_hold[s] && !step_clear |=> held[s]);
+    assert property (disable iff (1'b0) held[s] && item_hold[s] && !step_clear |=> held[s]);
     a_held_age :
     assert property (held[s] && item_hold[s] && !step_clear && age[s] != AGE_MAX |=> age[s] == $past(age[s]) + 1'b1);
   end

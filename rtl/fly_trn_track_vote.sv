@@ -245,14 +245,15 @@ module fly_trn_track_vote
 
   // An item that the store has taken still waits until a cycle without a burst or command of its kind
   // on its channel, because the store holds the tracked codes until then. Unbroken bursts after the gap
-  // that took it would otherwise keep it off the outputs with nothing left to ask for a window.
+  // that took it would otherwise keep it off the outputs with nothing left to ask for a window. The
+  // store keeps the taken value through the unit's reset, so the held flags do too.
   for (genvar s = 0; s < ITEMS; s++) begin : g_held
     assign held_next[s]    = taken[s] || ref_done[s] || (held_q[s] && item_hold[s]);
     assign waiting[s]      = pending[s] || ref_pending[s] || held_q[s];
     assign waiting_next[s] = pending_next[s] || (ref_pending[s] && !ref_done[s]) || held_next[s];
 
     always_ff @(posedge clk) begin
-      if (!rst_n || clear) begin
+      if (clear) begin
         held_q[s] <= 1'b0;
       end else begin
         held_q[s] <= held_next[s];
@@ -274,7 +275,7 @@ module fly_trn_track_vote
     assign ref_late[s]  = ref_pending[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
     assign held_late[s] = held_q[s] && item_hold[s] && gap_timeout != '0 && age_q[s] >= gap_timeout;
     assign overdue[s]   = timed_out[s] || ref_late[s] || held_late[s];
-    assign taken[s]     = step_valid && step_ready && sel == ITEM_W'(s);
+    assign taken[s]     = rst_n && step_valid && step_ready && sel == ITEM_W'(s);
   end
 
   // round robin from the item after the last one taken, because a busy read loop would otherwise keep the

@@ -157,6 +157,7 @@ always @(posedge clk) begin : ref_loops
   bit timed_out;
   bit sp_changed;
   bit clear;
+  bit drop;
   bit enabled;
   bit hit;
   bit late;
@@ -192,8 +193,9 @@ always @(posedge clk) begin : ref_loops
 
   // requests against the state before this edge, and a change of set point drops every step
   sp_changed = active_sp != ref_sp_q;
-  ref_sp_q   = rst_n ? active_sp : '0;
-  clear      = !rst_n || !mc_rst_n || sp_changed || u_trk_if.fc_busy || u_cfg_if.fill;
+  ref_sp_q   = active_sp;
+  drop       = !mc_rst_n || sp_changed || u_trk_if.fc_busy || u_cfg_if.fill;
+  clear      = !rst_n || drop;
   timed_out  = ref_timed_out();
   // the request follows the overdue items, and rests while a window applies them
   if (rst_n && mc_rst_n) begin
@@ -299,12 +301,12 @@ always @(posedge clk) begin : ref_loops
     enabled   = p2 == 1 ? u_cfg_if.cfg.gate_en : u_cfg_if.cfg.rd_en;
     threshold = p2 == 1 ? int'(u_cfg_if.cfg.gate_threshold) : int'(u_cfg_if.cfg.vote_threshold);
     waiting = ref_pend[c2][r2][l2][p2] != 0 || ref_held[c2][r2][l2][p2];
-    held    = !clear && (taken[c2][r2][l2][p2] || (ref_held[c2][r2][l2][p2] && rd_held(c2)));
+    held    = !drop && (taken[c2][r2][l2][p2] || (ref_held[c2][r2][l2][p2] && rd_held(c2)));
     ref_held[c2][r2][l2][p2] = held;
     if (clear || !enabled) begin
       ref_vote[c2][r2][l2][p2] = 0;
       ref_pend[c2][r2][l2][p2] = 0;
-      if (!waiting || !held) ref_age[c2][r2][l2][p2] = 0;
+      if (!waiting || !held || !rst_n) ref_age[c2][r2][l2][p2] = 0;
       else if (ref_age[c2][r2][l2][p2] < 65535) ref_age[c2][r2][l2][p2]++;
       if (!held || !u_mon_if.owner) ref_flush[c2][r2][l2][p2] = 1'b0;
       continue;
@@ -348,7 +350,7 @@ always @(posedge clk) begin : ref_loops
     end
     if (clear) begin
       ref_wpend[c2][r2][l2]  = 1'b0;
-      ref_wheld[c2][r2][l2]  = 1'b0;
+      ref_wheld[c2][r2][l2]  = !drop && ref_wheld[c2][r2][l2] && wr_held(c2);
       ref_wage[c2][r2][l2]   = 0;
       ref_wflush[c2][r2][l2] = 1'b0;
       continue;

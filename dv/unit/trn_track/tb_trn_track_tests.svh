@@ -792,6 +792,53 @@ task automatic test_wr_held();
   drain("write offset held");
 endtask
 
+// A write offset and a read step held off the outputs by unbroken bursts through a reset of the unit alone:
+// the store keeps both, so they still reach the outputs through a step window after the reset.
+task automatic test_reset_held();
+  int waited;
+  u_cfg_if.cfg.gap_timeout    = GAP_TIMEOUT_W'(40);
+  u_cfg_if.cfg.rd_en          = 1'b1;
+  u_cfg_if.cfg.vote_threshold = VOTE_W'(2);
+  ready_pct = 100;
+  base_all(1000);
+  all_counts(1000);
+  die_count[1][0][1] = 960;
+  resume_writes = 1'b1;
+  run_round(ALL_RANKS, 1'b0);
+  expect_equal("offsets applied", offsets_applied, 1);
+  if (wr_hold == 0) fail("writes did not resume");
+  late_pct         = 100;
+  vote_lanes       = '0;
+  vote_lanes[0][1] = 1'b1;
+  vote_rank_only   = 1;
+  resume_reads     = 1'b1;
+  votes_on         = 1'b1;
+  waited = 0;
+  while (steps_applied == 0 && waited < 200) begin
+    @(negedge clk);
+    waited++;
+  end
+  votes_on = 1'b0;
+  expect_equal("steps applied", steps_applied, 1);
+  if (busy_hold == 0) fail("reads did not resume");
+  wait_cycles(4);
+  rst_n = 1'b0;
+  exp_count_stat = '0;
+  wait_cycles(8);
+  rst_n = 1'b1;
+  held_item_window("write offset and read step");
+  wait_cycles(2);
+  for (int b = 0; b < LANE_BITS; b++) begin
+    expect_equal($sformatf("wr_dq code of bit %0d", b), int'(tracked[1][0].wr_dq[1][b]),
+                 clamp_code(int'(ref_q[1][0].wr_dq[1][b]) + ref_off_wr[1][0][1]));
+  end
+  expect_equal("rd_dqs code", int'(tracked[0][1].rd_dqs[1]),
+               clamp_code(int'(ref_q[0][1].rd_dqs[1]) + ref_off_rd[0][1][1]));
+  resume_writes = 1'b0;
+  resume_reads  = 1'b0;
+  drain("items held through a reset");
+endtask
+
 // A read step taken in the last gap before unbroken reads reaches the outputs through a step window.
 task automatic test_rd_held();
   int waited;
@@ -1232,6 +1279,7 @@ task automatic run_test(input string name);
     "trk_wr_gap":        test_wr_gap();
     "trk_wr_window":     test_wr_window();
     "trk_wr_held":       test_wr_held();
+    "trk_reset_held":    test_reset_held();
     "trk_fc_busy":       test_fc_busy();
     "trk_osc_fc_sp":     test_osc_fc_sp();
     "trk_step_clamp":    test_step_clamp();
