@@ -535,3 +535,169 @@
     cbt_watch = 0;
     train_and_check(0, 6'h3f);
   endtask
+
+  // eye-finder writes into the store, counted, and timed from the rise of the acknowledge
+  int     eye_writes;
+  longint eye_write_first;
+  longint eye_write_last;
+
+  task automatic watch_eye_writes();
+    forever begin
+      @(posedge tb_trn_top.clk);
+      if (tb_trn_top.u_dut.u_eye_code_if.valid === 1'b1 && tb_trn_top.u_dut.u_eye_code_if.ready === 1'b1) begin
+        if (eye_writes == 0) eye_write_first = tb_trn_top.u_mc.edge_n - tb_trn_top.u_mc.last_ack_rise;
+        eye_write_last = tb_trn_top.u_mc.edge_n - tb_trn_top.u_mc.last_ack_rise;
+        eye_writes++;
+      end
+    end
+  endtask
+
+  // stored codes off every value the step can write, its references included
+  function automatic tb_codes_t moved_codes(logic [NUM_STEPS-1:0] steps, tb_codes_t r);
+    if (steps[STEP_RDEYE]) begin
+      for (int l = 0; l < LANES; l++) begin
+        r.rd_dqs[l] = r.rd_dqs[l] + 8'd3;
+        r.rd_vref[l] = r.rd_vref[l] + 8'd7;
+        r.e0_rd[l] = r.e0_rd[l] + 16'h0123 + 16'(l);
+        for (int b = 0; b < LANE_BITS; b++) r.rd_dq[l][b] = r.rd_dq[l][b] + 8'd2;
+      end
+    end
+    if (steps[STEP_CBT]) begin
+      r.ca = 8'(sat_code(int'(r.ca) + 6));
+      r.cs = 8'(sat_code(int'(r.cs) - 6));
+      r.vref_ca = 8'h4d;
+    end
+    return r;
+  endfunction
+
+  function automatic bit step_results(tb_codes_t got, expect_t e);
+    tb_codes_t want;
+    want = e.codes;
+    for (int l = 0; l < LANES; l++) begin
+      if (e.d0_free[l]) want.d0[l] = got.d0[l];
+      if (e.e0_rd_free[l]) want.e0_rd[l] = got.e0_rd[l];
+      if (e.e0_gate_free[l]) want.e0_gate[l] = got.e0_gate[l];
+    end
+    return got === want;
+  endfunction
+
+  // One start of one step on rank 0 of both channels, cut by a deadline (how 0), a withdrawn acknowledge
+  // (how 1) or ABORT (how 2) `at` cycles after the acknowledge rose. Every channel's codes must be all as
+  // before or all the step's results.
+  task automatic result_cut(int s, logic [NUM_STEPS-1:0] steps, int how, longint at, ref int kept_old,
+                            ref int took_new, input string what);
+    expect_t e[NUM_CH];
+    tb_codes_t got[NUM_CH];
+    logic [31:0] st;
+    bit all_old;
+    bit all_new;
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [7:0][63:0] w;
+      w = pack_words(moved_codes(steps, trained[s][c][0]));
+      for (int i = 0; i < CODE_WORDS; i++) win_write(s, c, 0, i, w[i]);
+    end
+    snapshot(s);
+    for (int c = 0; c < NUM_CH; c++) e[c] = ref_start(s, c, 0, steps, prior[c][0]);
+    irq_clear();
+    cfg.steps = steps;
+    cfg.target_sp = SP_W'(s);
+    cfg.start_ranks = 2'b01;
+    cfg.start_chs = 2'b11;
+    reg_write(R_TRAIN, train_word(cfg));
+    if (how == 0) reg_write(R_TRN_DEADLINE, 32'(at));
+    if (how == 1) tb_trn_top.u_mc.upd_withdraw_after = int'(at);
+    eye_writes = 0;
+    pll_moves_expected = 1;
+    command(CMD_START);
+    if (how == 2) begin
+      wait (tb_trn_top.mc_phyupd_ack === 1'b1);
+      while (tb_trn_top.u_mc.edge_n - tb_trn_top.u_mc.last_ack_rise < at) @(posedge tb_trn_top.clk);
+      command(CMD_ABORT);
+    end
+    wait_idle(ST_BUSY, 400000, what, 1);
+    pll_moves_expected = 0;
+    if (how == 0) reg_write(R_TRN_DEADLINE, cfg.trn_deadline);
+    tb_trn_top.u_mc.upd_withdraw_after = -1;
+
+    irq_status(st);
+    checks++;
+    if (!st[IRQ_EV0+EV_DONE]) fail($sformatf("%s: no DONE", what));
+    all_old = 1;
+    all_new = 1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      read_rank(s, c, 0, got[c]);
+      if (got[c] !== prior[c][0]) all_old = 0;
+      if (!step_results(got[c], e[c])) all_new = 0;
+    end
+    checks++;
+    if (all_old) begin
+      kept_old++;
+    end else if (all_new) begin
+      took_new++;
+    end else begin
+      fail($sformatf("%s: the step's results were written in part (%0d store writes)", what, eye_writes));
+      for (int c = 0; c < NUM_CH; c++) begin
+        $display("ch%0d", c);
+        show_codes("seen", got[c]);
+        show_codes("before", prior[c][0]);
+        show_codes("results", e[c].codes);
+      end
+    end
+    if (tb_trn_top.model_sp !== 2'(tb_trn_top.u_mc.sp))
+      fail($sformatf("%s: the pll runs at set point %0d", what, tb_trn_top.model_sp));
+
+    // a cut in command-bus training leaves the dram in it
+    if (steps[STEP_CBT]) dram_again();
+  endtask
+
+  // cuts of one step swept over the cycles in which its results go to the store
+  task automatic result_cut_sweep(int s, logic [NUM_STEPS-1:0] steps, string name);
+    longint first;
+    longint last;
+    int kept_old;
+    int took_new;
+    string what;
+    kept_old = 0;
+    took_new = 0;
+    result_cut(s, steps, 0, longint'(cfg.trn_deadline), kept_old, took_new, {name, ", whole start"});
+    first = eye_write_first;
+    last = eye_write_last;
+    checks++;
+    if (took_new != 1 || eye_writes < 2) fail($sformatf("%s: whole start wrote %0d codes", name, eye_writes));
+    $display("%s: %0d store writes from %0d to %0d cycles after the acknowledge", name, eye_writes, first, last);
+
+    for (longint at = first - 8; at <= last + 2; at++) begin
+      what = $sformatf("%s, deadline %0d", name, at);
+      result_cut(s, steps, 0, at, kept_old, took_new, what);
+    end
+    checks++;
+    if (kept_old == 0 || took_new < 2)
+      fail($sformatf("%s: the deadlines missed the writes (%0d unchanged, %0d written)", name, kept_old, took_new));
+    for (longint at = first - 8; at <= last + 2; at += 3) begin
+      what = $sformatf("%s, acknowledge withdrawn at %0d", name, at);
+      result_cut(s, steps, 1, at, kept_old, took_new, what);
+    end
+    for (longint at = first - 16; at <= last; at += 4) begin
+      what = $sformatf("%s, ABORT from %0d", name, at);
+      result_cut(s, steps, 2, at, kept_old, took_new, what);
+    end
+    $display("%s: %0d cuts left the codes, %0d wrote the results", name, kept_old, took_new);
+  endtask
+
+  // RDEYE (both channels and lanes, Vref sweep) and CBT of the active and another set point, cut by a deadline,
+  // a withdrawn acknowledge and ABORT while the eye finder writes the results
+  task automatic test_result_cut();
+    cfg.ranks = 2'b01;
+    mission_cfg();
+    bring_up();
+    train_and_check(0, 6'h3f);
+    train_and_check(1, S_CBT);
+    fork
+      watch_eye_writes();
+    join_none
+    result_cut_sweep(0, S_RDEYE, "RDEYE of sp0");
+    result_cut_sweep(0, S_CBT, "CBT of sp0");
+    result_cut_sweep(1, S_CBT, "CBT of sp1");
+    restore(0);
+    train_and_check(0, 6'h3f);
+  endtask

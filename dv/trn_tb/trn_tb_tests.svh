@@ -1950,6 +1950,7 @@
       "osc_switch": test_osc_switch(533, 0, 12);
       "osc_switch_far": test_osc_switch(800, 0, 12);
       "cbt_cut": test_cbt_cut();
+      "result_cut": test_result_cut();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
