@@ -289,6 +289,11 @@ Test                                         Content
 ``trn_cbt_cs_cut``                           CBT of the active set point and of set point 1, with and without a
                                              Vref sweep, cut at a random CS point by an abort and by a deadline,
                                              which leaves ca, cs and vref_ca unchanged
+``trn_result_cut``                           RDEYE with a Vref sweep on both channels, and CBT of the active set
+                                             point and of set point 1, cut by a deadline at every cycle around
+                                             the eye finder's store writes and by a withdrawn acknowledge and
+                                             ABORT across them: the stored codes and references of both channels
+                                             are all unchanged or all the step's results
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
 ``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
                                              limit confirmed by the next round, bad counts and clamping, one
@@ -397,8 +402,8 @@ Rows                                         Content
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
                                              minimum width, never passing, CA, CA results kept for the CS sweep,
                                              edges early, missing and saturated, Vref choice, code step, read
-                                             DQS split, abort, reset and random steps, each against a reference
-                                             function
+                                             DQS split, abort before and while the results are written, reset
+                                             and random steps, each against a reference function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
                                              resets, offsets and clamps, references, read steps and moves, loads

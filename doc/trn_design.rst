@@ -283,6 +283,12 @@ finder keeps its code and Vref of each channel instead of loading the writer. Th
 ``add_kept`` and loads them into slots ahead of its own. An abort or any other start drops them, so a CBT step
 cut before the end of its CS sweep writes nothing.
 
+Once the writer is loaded the finder ignores an abort, so a step's codes and the references they take reach
+the store whole. The sweep reports the finder as closing while it writes after a stop, and the job holds
+``BUSY`` (or ``TRK_BUSY``) and the DONE event until it has finished. The window does not wait for these writes,
+which take one cycle per slot. A code-window access waits behind them, because the eye finder goes first and
+its writes follow one another without a gap.
+
 Code store and RAM wrapper
 --------------------------
 

@@ -248,10 +248,13 @@ the PLL returns to the active set point. The outstanding read data and samples a
 cycles, and the bus is handed back. ``mc_phyupd_req`` therefore falls no later than the deadline plus the rest
 of that operation, plus the PLL's return where it applies, plus ``TIMEOUT`` plus 32 cycles after the
 acknowledge rose. The unit reports the
-DEADLINE error. A training start ends with its window: ``BUSY`` falls, the steps not yet finished do not run,
-and the step that was cut off writes no result. A cut that comes before a step has written its results cuts
-it off, even after its last transfer. After a cut, ``BUSY`` can fall before the window has drained, which
-``WINDOW`` shows. A tracking window that reaches its deadline writes no
+DEADLINE error. A training start ends with its window, and the steps not yet finished do not run. A step cut
+before its results begin to go to the store writes none of them, even after its last transfer, and a step whose
+results have begun to go out writes all of them with their references and reports its status. ``BUSY`` falls
+once they are written, and can fall before the window has drained, which ``WINDOW`` shows. After a cut the unit
+sends no CBT exit and none of the MR13, MR2 or MR14 writes that end a step, so the DRAM can be left in
+command-bus training, in write leveling or at a trial VrefDQ, and software must initialize the DRAM again before
+traffic. A tracking window that reaches its deadline writes no
 oscillator result and applies no read step or write offset. Software must program both deadlines above zero.
 
 Withdrawn acknowledge

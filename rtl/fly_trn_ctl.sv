@@ -129,6 +129,7 @@ module fly_trn_ctl
   logic                             sw_keep;
   logic                             sw_add_kept;
   logic                             sw_busy;
+  logic                             sw_closing;
   logic                             sw_done;
   logic                             sw_timeout;
   logic                             sw_iss_go;
@@ -271,6 +272,7 @@ module fly_trn_ctl
     .task_ranks   (task_ranks),
     .run_done     (run_done),
     .run_fail     (run_fail),
+    .run_closing  (sw_closing),
     .busy         (stat.busy),
     .trk_busy     (stat.trk_busy),
     .train_step   (stat.step),
@@ -468,6 +470,7 @@ module fly_trn_ctl
     .pt_last         (eye.pt_last),
     .eye_busy        (eye.busy),
     .eye_done        (eye.done),
+    .eye_closing     (sw_closing),
     .trial_valid     (trial_valid),
     .trial_rank      (trial.rank),
     .trial_field     (trial.field),

@@ -47,6 +47,10 @@ module fly_trn_ctl_chk
 
   // eye finder
   input logic                             eye_live,
+  input logic                             eye_closing,
+  input logic                             job_ending,
+  input logic                             job_done,
+  input logic                             busy,
   input logic                             eye_start,
   input logic                             eye_abort,
   input eye_mode_e                        eye_mode,
@@ -149,6 +153,12 @@ module fly_trn_ctl_chk
   // re-centring: only a first sweep asks for a wider one, and never with the field of another step
   a_widen_first :
   assert property (eye_done && (eye_widen_lo || eye_widen_hi) |-> eye_recenter && !eye_final);
+  a_closing_stopped :
+  assert property (eye_closing |-> !eye_live && !eye_start && !pt_valid);
+  a_ending_busy :
+  assert property (job_ending |-> busy);
+  a_done_written :
+  assert property (job_done |-> !eye_closing);
   a_recenter_read :
   assert property (eye_live && eye_recenter |-> (eye_field == F_RD_DQ) && (eye_vref_field == F_NONE)
       && (eye_mode == MODE_EYE));
@@ -201,6 +211,10 @@ bind fly_trn_ctl fly_trn_ctl_chk u_chk (
     .trial_vref_valid(trial.vref_valid),
     .trial_ca_hold   (trial.ca_hold),
     .eye_live        (u_sweep.eye_live_q),
+    .eye_closing     (sw_closing),
+    .job_ending      (u_job.ending_train_q),
+    .job_done        (u_job.ev_done),
+    .busy            (stat.busy),
     .eye_start       (eye.start),
     .eye_abort       (eye.abort),
     .eye_mode        (eye.mode),

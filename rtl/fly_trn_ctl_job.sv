@@ -43,6 +43,7 @@ module fly_trn_ctl_job
   output logic [NUM_CH-1:0][NUM_RANKS-1:0] task_ranks,
   input  logic                             run_done,
   input  logic                             run_fail,
+  input  logic                             run_closing,
 
   output logic                             busy,
   output logic                             trk_busy,
@@ -114,6 +115,10 @@ module fly_trn_ctl_job
   // re-centring request
   logic                             recenter_q;
 
+  // a stopped job whose last step still writes its results
+  logic                             ending_train_q;
+  logic                             ending_trk_q;
+
   logic                             refuse;
   logic [NUM_CH-1:0][NUM_RANKS-1:0] awake;
   logic [NUM_RANKS-1:0]             rank_sr;
@@ -135,7 +140,7 @@ module fly_trn_ctl_job
 
   // start refused
   always_comb begin
-    refuse = train_q || fc_busy || (cfg.target_sp == SP_W'(NUM_SP))
+    refuse = train_q || ending_train_q || fc_busy || (cfg.target_sp == SP_W'(NUM_SP))
           || ((cfg.steps & ~(NUM_STEPS'(1) << STEP_CBT)) != '0 && cfg.target_sp != active_sp)
           || ((cfg.start_ranks & cfg.ranks) == '0) || (cfg.start_chs == '0);
   end
@@ -240,6 +245,8 @@ module fly_trn_ctl_job
       rank_idx_q    <= '0;
       gate_ran_q    <= '0;
       recenter_q    <= 1'b0;
+      ending_train_q <= 1'b0;
+      ending_trk_q  <= 1'b0;
       run_go        <= 1'b0;
       task_step     <= STEP_CBT;
       task_rd       <= 1'b0;
@@ -409,11 +416,21 @@ module fly_trn_ctl_job
       endcase
 
       // the job stopped early: timeout, deadline, withdrawal or abort
+      if (ending_train_q && !run_closing) begin
+        ending_train_q <= 1'b0;
+        ev_done        <= 1'b1;
+      end
+      if (ending_trk_q && !run_closing) begin
+        ending_trk_q <= 1'b0;
+      end
       if (stop_job) begin
         active_q <= 1'b0;
         if (kind_q == K_TRAIN) begin
-          train_q <= 1'b0;
-          ev_done <= 1'b1;
+          train_q        <= 1'b0;
+          ev_done        <= !run_closing;
+          ending_train_q <= run_closing;
+        end else begin
+          ending_trk_q <= run_closing;
         end
         state_q <= J_RELEASE;
       end
@@ -423,9 +440,9 @@ module fly_trn_ctl_job
   assign win_want = held_q && (state_q != J_RELEASE);
   assign win_trk  = (kind_q != K_TRAIN);
   assign run_cut  = win_cut || (kind_q == K_TRAIN && abort_q);
-  assign busy       = train_q;
+  assign busy       = train_q || ending_train_q;
   assign train_step = step_idx;
   assign train_rank = rank_idx;
-  assign trk_busy = active_q && (kind_q != K_TRAIN);
+  assign trk_busy = (active_q && (kind_q != K_TRAIN)) || ending_trk_q;
 
 endmodule

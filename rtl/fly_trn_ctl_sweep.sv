@@ -56,6 +56,7 @@ module fly_trn_ctl_sweep
   output logic                                     pt_last,
   input  logic                                     eye_busy,
   input  logic                                     eye_done,
+  output logic                                     eye_closing,
 
   // trial codes
   output logic                                     trial_valid,
@@ -298,5 +299,8 @@ module fly_trn_ctl_sweep
   assign eye_edge_offset = range.edge_offset;
 
   assign busy = (state_q != S_IDLE);
+
+  // a stopped step whose results had begun to go out is still writing them
+  assign eye_closing = (state_q == S_STOP) && (eye_abort || eye_busy);
 
 endmodule

@@ -30,6 +30,13 @@ module fly_trn_eye
   assign point     = eye.pt_valid && (state == S_SWEEP);
   assign sweep_end = point && (eye.pt_sweep_last || eye.pt_last);
 
+  // Once the writer holds a step's results an abort is ignored, so the results reach the store whole.
+  logic writing;
+  logic cut;
+
+  assign writing = (state == S_WRITE) || (state == S_DONE);
+  assign cut     = eye.abort && !writing;
+
   // set-up, latched at start
   eye_mode_e                           mode;
   field_e                              field;
@@ -116,7 +123,7 @@ module fly_trn_eye
   logic              d_go;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || eye.abort) begin
+    if (!rst_n || cut) begin
       state <= S_IDLE;
     end else if (eye.start) begin
       state <= S_SWEEP;
@@ -182,7 +189,7 @@ module fly_trn_eye
 
   // stages after the end of a sweep: width, lane minimum, vref choice, writer load
   always_ff @(posedge clk) begin
-    if (!rst_n || eye.abort || eye.start) begin
+    if (!rst_n || cut || eye.start) begin
       a_go   <= 1'b0;
       a_last <= 1'b0;
       b_go   <= 1'b0;
@@ -369,7 +376,7 @@ module fly_trn_eye
   assign load = d_go && !again;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || eye.abort || (eye.start && !eye.add_kept)) begin
+    if (!rst_n || cut || (eye.start && !eye.add_kept)) begin
       kept_ok      <= '0;
       kept_vref_on <= '0;
     end else if (load) begin
@@ -407,7 +414,7 @@ module fly_trn_eye
     .chs             (chs),
     .recenter        (recenter),
     .clear           (eye.start),
-    .abort           (eye.abort),
+    .abort           (cut),
     .load            (load && !keep),
     .bit_en          (bit_en),
     .bit_ok          (res_ok),
@@ -428,7 +435,7 @@ module fly_trn_eye
   logic [NUM_CH-1:0][LANES-1:0] lane_err;
   logic                         finish;
 
-  assign finish = (state == S_WRITE) && write_empty && !again && !eye.abort && !eye.start;
+  assign finish = (state == S_WRITE) && write_empty && !again && !eye.start;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin

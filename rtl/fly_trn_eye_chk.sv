@@ -27,6 +27,7 @@ module fly_trn_eye_chk
   input logic                   pt_last,
   input logic                   busy,
   input logic                   done,
+  input logic                   writing,
 
   // results held from one done to the next
   input logic [NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] vref_best,
@@ -56,13 +57,17 @@ module fly_trn_eye_chk
   logic sweeping;
   logic swept;
   logic aborted;
+  logic cut;
+
+  // an abort once the results go out is ignored
+  assign cut = abort && !writing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweeping <= 1'b0;
       swept    <= 1'b0;
       aborted  <= 1'b0;
-    end else if (abort) begin
+    end else if (cut) begin
       sweeping <= 1'b0;
       swept    <= 1'b0;
       aborted  <= 1'b1;
@@ -86,20 +91,20 @@ module fly_trn_eye_chk
   a_point_gap :
   assert property (pt_valid |=> !pt_valid);
   a_setup_held :
-  assert property (busy && !abort |-> $stable(
+  assert property (busy && !writing && !abort |-> $stable(
       {mode, field, vref_field, sp, rank, chs, code_step, min_width, edge_zeros, edge_offset,
        recenter, final_sweep, keep, add_kept}
   ));
 
   // the read eye of training rewrites the deskew codes while its results go out
   a_deskew_held :
-  assert property (busy && !abort && recenter |-> $stable(rd_dq));
+  assert property (busy && !writing && !abort && recenter |-> $stable(rd_dq));
 
   // write handshake
   a_valid_held :
-  assert property (code_valid && !code_ready |=> abort || code_valid);
+  assert property (code_valid && !code_ready |=> code_valid);
   a_write_stable :
-  assert property (code_valid && !code_ready |=> abort || $stable(
+  assert property (code_valid && !code_ready |=> $stable(
       {code_sp, code_ch, code_rank, code_field, code_index, code_delta, code_value}
   ));
   a_write_after_last :
@@ -108,7 +113,11 @@ module fly_trn_eye_chk
   assert property (code_valid |-> !code_delta && (code_sp == sp) && (code_rank == rank)
       && chs[code_ch]);
   a_no_write_aborted :
-  assert property (code_valid |-> !abort && !aborted);
+  assert property (code_valid |-> !cut && !aborted);
+
+  // results that have begun to go out are all written
+  a_write_whole :
+  assert property (writing && !done |=> writing);
 
   // only a channel group can be kept, as one code and one vref per channel
   a_keep_group :
@@ -121,7 +130,7 @@ module fly_trn_eye_chk
   logic kept;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort || (start && !add_kept)) begin
+    if (!rst_n || cut || (start && !add_kept)) begin
       kept <= 1'b0;
     end else if (done && keep) begin
       kept <= 1'b1;
@@ -151,11 +160,13 @@ module fly_trn_eye_chk
   a_busy_rise :
   assert property ($rose(busy) |-> $past(start));
   a_busy_fall :
-  assert property ($fell(busy) |-> $past(done) || $past(abort));
+  assert property ($fell(busy) |-> $past(done) || $past(cut));
   a_results_held :
   assert property (!done |-> $stable({vref_best, result, result_ok}));
   a_abort_idle :
-  assert property (abort |=> !busy);
+  assert property (cut |=> !busy);
+  a_writing_busy :
+  assert property (writing |-> busy && swept && !aborted);
 
 endmodule
 
@@ -183,6 +194,7 @@ bind fly_trn_eye fly_trn_eye_chk u_chk (
   .pt_last    (eye.pt_last),
   .busy       (eye.busy),
   .done       (eye.done),
+  .writing    (writing),
   .vref_best  (eye.vref_best),
   .result     (eye.result),
   .result_ok  (eye.result_ok),

@@ -195,10 +195,11 @@ task automatic test_keep();
   ca.chs = 2'b11;
   cs.chs = 2'b11;
 
-  // cs sweep cut in mid-sweep and while it writes
+  // cs sweep cut in mid-sweep, which drops the kept results, and while it writes, which writes them all
   for (int round = 0; round < 2; round++) begin
     run_step(ca, ca_pts);
     dones = done_count;
+    got.delete();
     if (round == 0) begin
       drive_points(cs, cs_pts, 20);
     end else begin
@@ -208,13 +209,19 @@ task automatic test_keep();
     u_eye_if.abort <= 1'b1;
     @(posedge clk);
     u_eye_if.abort <= 1'b0;
-    kept.delete();
-    got.delete();
-    repeat (100) @(posedge clk);
-    if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
-    if (done_count != dones) fail("done after abort");
+    if (round == 0) begin
+      kept.delete();
+      got.delete();
+      repeat (100) @(posedge clk);
+      if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
+      if (done_count != dones) fail("done after abort");
+      run_step(cs, cs_pts);
+    end else begin
+      wait_done();
+      if (done_count != dones + 1) fail($sformatf("%0d done pulses", done_count - dones));
+      check_step(cs, cs_pts);
+    end
   end
-  run_step(cs, cs_pts);
 
   // a start between the two sweeps that does not add the kept results drops them
   run_step(ca, ca_pts);
@@ -350,7 +357,8 @@ task automatic test_split();
   run_step(eye_setup(F_RD_DQ, F_NONE, 1, 12), pts);
 endtask
 
-// abort while points arrive and while results are written, with no write after it
+// abort while points arrive or before the results go out, with no write after it, and while they are
+// written, which lets them all go out
 task automatic test_abort();
   point_t pts[$];
   setup_t s;
@@ -361,7 +369,7 @@ task automatic test_abort();
   end
   s = eye_setup(F_RD_DQ, F_NONE, 1, 0);
 
-  for (int round = 0; round < 3; round++) begin
+  for (int round = 0; round < 4; round++) begin
     dones = done_count;
     got.delete();
     ready_pct = 30;
@@ -369,17 +377,23 @@ task automatic test_abort();
       drive_points(s, pts, 20);
     end else begin
       drive_points(s, pts, -1);
-      while (got.size() < 4 * round) @(posedge clk);
+      while (got.size() < 4 * (round - 1)) @(posedge clk);
     end
     u_eye_if.abort <= 1'b1;
     @(posedge clk);
     u_eye_if.abort <= 1'b0;
-    got.delete();
-    @(posedge clk);
-    if (u_eye_if.busy) fail("busy after abort");
-    repeat (100) @(posedge clk);
-    if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
-    if (done_count != dones) fail("done after abort");
+    if (round < 2) begin
+      got.delete();
+      @(posedge clk);
+      if (u_eye_if.busy) fail("busy after abort");
+      repeat (100) @(posedge clk);
+      if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
+      if (done_count != dones) fail("done after abort");
+    end else begin
+      wait_done();
+      if (done_count != dones + 1) fail($sformatf("%0d done pulses", done_count - dones));
+      check_step(s, pts);
+    end
     ready_pct = 70;
     run_step(s, pts);
   end
