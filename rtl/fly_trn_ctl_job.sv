@@ -246,7 +246,7 @@ module fly_trn_ctl_job
       gate_ran_q    <= '0;
       recenter_q    <= 1'b0;
       ending_train_q <= 1'b0;
-      ending_trk_q  <= 1'b0;
+      ending_trk_q   <= 1'b0;
       run_go        <= 1'b0;
       task_step     <= STEP_CBT;
       task_rd       <= 1'b0;
@@ -416,13 +416,6 @@ module fly_trn_ctl_job
       endcase
 
       // the job stopped early: timeout, deadline, withdrawal or abort
-      if (ending_train_q && !run_closing) begin
-        ending_train_q <= 1'b0;
-        ev_done        <= 1'b1;
-      end
-      if (ending_trk_q && !run_closing) begin
-        ending_trk_q <= 1'b0;
-      end
       if (stop_job) begin
         active_q <= 1'b0;
         if (kind_q == K_TRAIN) begin
@@ -433,6 +426,15 @@ module fly_trn_ctl_job
           ending_trk_q <= run_closing;
         end
         state_q <= J_RELEASE;
+      end
+
+      // results of the cut step written
+      if (ending_train_q && !run_closing) begin
+        ending_train_q <= 1'b0;
+        ev_done        <= 1'b1;
+      end
+      if (ending_trk_q && !run_closing) begin
+        ending_trk_q <= 1'b0;
       end
     end
   end

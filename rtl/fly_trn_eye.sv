@@ -30,7 +30,7 @@ module fly_trn_eye
   assign point     = eye.pt_valid && (state == S_SWEEP);
   assign sweep_end = point && (eye.pt_sweep_last || eye.pt_last);
 
-  // Once the writer holds a step's results an abort is ignored, so the results reach the store whole.
+  // once the writer holds a step's results an abort is ignored, so they reach the store whole
   logic writing;
   logic cut;
 
