@@ -72,7 +72,7 @@ for entry in $tests; do
   log="$out/$test.log"
   count=$((count + 1))
   # shellcheck disable=SC2086
-  timeout "${GLS_TIMEOUT:-3600}" poppy sim --cache "$out/simcache" -nospecify -f "$out/gls.f" \
+  timeout "${GLS_TIMEOUT:-3600}" poppy sim --cache "$out/simcache" -nospecify -D FLY_GLS -f "$out/gls.f" \
     --top "$bench_top" --seed 1 +TEST=$test $args > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $test PASSED" "$log" &&
