@@ -621,14 +621,17 @@
   longint eye_write_first;
   longint eye_write_last;
 
+  // the routed netlist keeps no interface to watch, and its bench runs no test of these writes
   task automatic watch_eye_writes();
     forever begin
       @(posedge tb_trn_top.clk);
+`ifndef FLY_GLS
       if (tb_trn_top.u_dut.u_eye_code_if.valid === 1'b1 && tb_trn_top.u_dut.u_eye_code_if.ready === 1'b1) begin
         if (eye_writes == 0) eye_write_first = tb_trn_top.u_mc.edge_n - tb_trn_top.u_mc.last_ack_rise;
         eye_write_last = tb_trn_top.u_mc.edge_n - tb_trn_top.u_mc.last_ack_rise;
         eye_writes++;
       end
+`endif
     end
   endtask
 
