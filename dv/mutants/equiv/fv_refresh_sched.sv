@@ -16,6 +16,7 @@ module fv_refresh_sched
     input  logic [NUM_RANKS-1:0]                  cand_owed,
     input  logic [NUM_RANKS-1:0]                  rank_pd,
     input  logic [NUM_RANKS-1:0]                  rank_sr,
+    input  logic [NUM_RANKS-1:0]                  rank_enable,
     input  logic                                  derate,
 
     // what the refresh unit sees
@@ -47,6 +48,7 @@ module fv_refresh_sched
       .cand_owed  (cand_owed),
       .in_pd      (rank_pd),
       .in_sr      (rank_sr),
+      .rank_enable(rank_enable),
       .req_ack    (refr.req_ack),
       .req_valid  (refr.req_valid),
       .req_cmd    (refr.req_cmd),
