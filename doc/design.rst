@@ -377,29 +377,28 @@ Synthesis results
 
 The synthesis constraints keep 150 ps of the cycle for placement and routing on top of the clock's own 50 ps
 uncertainty, so the estimate must meet 1875 ps less 200 ps of setup uncertainty. ``make synth`` fails on any
-negative slack of the estimate, and on a clock that synthesis could not reach. It meets the clock with 0.4 ps
-to spare, with 443,828 cells, 84,198 of them registers, and 62,227 um2. That build trades spare time for area,
-so the small spare figure is expected.
+negative slack of the estimate, and on a clock that synthesis could not reach. It meets the clock with 19 ps
+to spare, with 444,337 cells, 84,409 of them registers, and 62,387 um2.
 
 The table lists the ten latest paths of that estimate (wires, clock tree and port buffers estimated before
 placement), with their slack beyond the 150 ps reserve, as ``make synth`` writes them to
 ``$(BUILD)/synth/paths.txt``. The estimate lists at most four paths of each kind (input to register, register
-to register, register to output and input to output). Four input-to-output and four register-to-register
-paths are among the ten, so a later path of either kind could be missing.
+to register, register to output and input to output). Four input-to-output paths are among the ten, so a
+later path of that kind could be missing.
 
 === ============================================== ============================================== ==========
 No. From                                           To                                             Slack (ps)
 === ============================================== ============================================== ==========
-1   ``rst_n``                                      sequencer, ``phy_init_freq[1]``                0.4
-2   ``rst_n``                                      sequencer, ``phy_init_freq[0]``                1.1
-3   ``rst_n``                                      data path, ``phy_wrdata_en[0]``                1.9
-4   ``rst_n``                                      data path, ``phy_rddata_en[1]``                4.0
-5   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   66.1
-6   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   68.8
-7   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   69.9
-8   scheduler, pick stage command register (ch1)   scheduler, eligibility stage                   86.5
-9   ``rst_n``                                      front end, reorder slot use (port 0)           92.4
-10  ``phy_rddata_valid[0]``                        data path, read return tag count (ch0)         95.4
+1   ``rst_n``                                      ``phy_cmd_valid[0]``                           19.5
+2   ``rst_n``                                      ``phy_cmd_valid[1]``                           20.8
+3   ``rst_n``                                      ``s_axi_awready[0]``                           26.4
+4   ``rst_n``                                      ``s_axi_arready[1]``                           29.3
+5   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   36.4
+6   scheduler, pick stage command register (ch0)   scheduler, eligibility stage                   48.1
+7   write queue, entry busy flags (ch0)            ``s_axi_wready[0]``                            54.3
+8   write queue, entry busy flags (ch1)            ``s_axi_wready[1]``                            55.5
+9   write queue, entry busy flags (ch1)            ``s_axi_wready[2]``                            57.8
+10  data path, read return spot (ch0)              front end, held chunk select (port 1)          59.2
 === ============================================== ============================================== ==========
 
 ``make chain`` times the PHY interface once across the netlists of ``make synth`` and ``make synth-trn``, with
@@ -409,8 +408,8 @@ negative slack. Without wires, and with the layout reserve kept, the latest path
 ============ ================================================ ========================================== ==========
 Group        From                                             To                                         Slack (ps)
 ============ ================================================ ========================================== ==========
-command      ``rst_n``                                        unit, owed read enables of the controller  327.1
-write        ``rst_n``                                        unit, owner queue count                    298.2
-read         ``phy_rddata_valid[0]``                          controller, read return tag count (ch0)    668.3
-handshake    ``rst_n``                                        unit, command engine read line (ch0)       111.9
+command      ``rst_n``                                        unit, owed write enables of the controller 276.1
+write        ``rst_n``                                        ``phy_rddata_en[0]``                       294.4
+read         ``phy_rddata_valid[1]``                          controller, read return tag count (ch1)    717.9
+handshake    ``rst_n``                                        unit, command engine write line (ch1)      79.8
 ============ ================================================ ========================================== ==========

@@ -487,8 +487,8 @@ controller design's Timing section and the same 150 ps reserve for placement and
 own uncertainty. Its ``mc_*`` inputs arrive 900 ps after the edge, its ``mc_*`` outputs leave the controller
 900 ps before the next edge, its mission ``phy_*`` ports leave the PHY 450 ps, and the mission path in between
 gets the unit's 525 ps. ``make synth-trn`` fails on any negative slack of the estimate, and on a clock that synthesis
-could not reach. It gives 75,883 cells, 13,667 of them registers, and 10,628 um2 with the code-store macro,
-and meets the clock with 8.7 ps beyond the reserve.
+could not reach. It gives 82,575 cells, 13,773 of them registers, and 11,295 um2 with the code-store macro,
+and meets the clock with 3.1 ps beyond the reserve.
 
 The table lists the ten latest paths of that estimate, with their slack beyond the reserve, as the synthesis run
 of ``make synth-trn`` writes them to ``paths.txt``. The estimate lists at most four paths of each kind, and four
@@ -498,20 +498,19 @@ be missing.
 === ================================================ ============================================ ==========
 No. From                                             To                                           Slack (ps)
 === ================================================ ============================================ ==========
-1   mux, owed read enables of the controller         code store, code move                        8.7
-2   mux, owed read enables of the controller         code store, code move                        8.7
-3   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
-4   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
-5   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.1
-6   ``mc_phyupd_ack``                                command engine, LFSR (ch1)                   9.2
-7   mux, owed read enables of the controller         code store, code move                        13.8
-8   mux, owed read enables of the controller         code store, code move flag                   14.6
-9   ``trn_rst_n``                                    ``pready``                                   23.5
-10  ``trn_rst_n``                                    ``prdata[22]``                               48.1
+1   ``mc_phyupd_ack``                                command engine, LFSR (ch0)                   3.1
+2   ``mc_phyupd_ack``                                command engine, LFSR (ch0)                   3.1
+3   ``mc_phyupd_ack``                                command engine, LFSR (ch0)                   3.3
+4   ``mc_phyupd_ack``                                command engine, LFSR (ch0)                   5.6
+5   tracker, move report                             tracker, drift-sum product                   17.4
+6   code store, offset difference                    code store, offset product                   20.3
+7   sequencer, rank under training                   re-centring range, lane maximum              20.6
+8   sequencer, rank under training                   re-centring range, lane maximum              21.9
+9   ``trn_rst_n``                                    ``irq``                                      22.0
+10  ``trn_rst_n``                                    ``prdata[17]``                               32.5
 === ================================================ ============================================ ==========
 
-The paths from the owed enables pass the in-flight test that holds code moves to the gaps between bursts. The
-paths from ``mc_phyupd_ack`` pass the window's acknowledge check into the engines' first command, which must
+The paths from ``mc_phyupd_ack`` pass the window's acknowledge check into the engines' first command, which must
 see a withdrawal in the cycle in which the acknowledge falls. The paths from ``trn_rst_n`` are the reset gating
 of the APB outputs that the specification requires in every cycle of the reset. The mission path takes
 about 112 ps of the unit's 525 ps, port buffers included, and the rest is kept for the hold buffers that layout

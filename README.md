@@ -98,20 +98,21 @@ make ci
 ```
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
-checks (`make synth`, then `make equiv`) and `make coverage` side by side. The last run of `.ci/run` from a
-clean clone with an empty HOME took 48 minutes on an eight-core machine, set by `make coverage` (37 minutes)
-and the simulation checks after it; CI aims at half an hour, which it misses.
+checks (`make synth`, then `make equiv`) and `make coverage` side by side. The last CI run of `.ci/run` took
+60 minutes on an eight-core machine, set by `make coverage` and the simulation checks after it. CI aims at
+half an hour, which it misses.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both tops, with and without the assertion checkers |
-| `make test` | unit testbenches and the top-level suite (`dv/tests/list.txt`, `dv/unit/list.txt`), the training unit's benches and models (`dv/trn_tb/list.txt`) and the system bench of the controller with the training unit (`dv/sys_tb/list.txt`) |
+| `make test` | unit testbenches and the top-level suite (`dv/tests/list.txt`, `dv/unit/list.txt`; rows marked `+SIZES=pnr` run on the reduced sizes of `make pnr`), the training unit's benches and models (`dv/trn_tb/list.txt`) and the system bench of the controller with the training unit (`dv/sys_tb/list.txt`) |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both tops |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs) against its tests |
 | `make formal` | SymbiYosys proofs at small sizes (`formal/README.rst`) |
 | `make coverage` | line and branch coverage of the controller's RTL and the test plan's cover points, with Verilator (`dv/coverage/README.rst`) |
 | `make synth` | synthesis of the full controller at the slow corner |
 | `make synth-trn` | synthesis of the training unit at the slow corner, with the controller's clock and budgets (outside CI) |
+| `make chain` | timing of the PHY interface across the netlists of `make synth` and `make synth-trn`, from the controller's `phy_*` ports through the training unit to the PHY and back, failing on negative slack (outside CI) |
 | `make equiv` | equivalence of the synthesized netlist and the RTL, the microcode RAM macros compared at their pins |
 | `make regress` | 200 seeds of the random regression over every mode combination (outside CI) |
 | `make pnr` | synthesis, placement and routing of the controller at reduced sizes, with the routed netlist proved equal to its RTL; `TOP=fly_trn_top` lays out the training unit whole (outside CI) |
@@ -131,20 +132,23 @@ place of tRFCpb and is met.
 | AXI AR to ACT | 4 cycles | 4 | met | `make test` (`latency`) |
 | PHY read data to R | 3 cycles | 3 | met | `make test` (`latency`) |
 | High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 71 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
-| High-priority 2 KB read under load | 280 | 225 | met | `make test` (`hp_long_read`) |
+| High-priority 2 KB read under load, the test plan's mixed load | 280 | 240 | met | `make test` (`hp_long_read`) |
+| High-priority 2 KB read under best-effort row conflicts on its own bank, one of them with half the load on its row | 280 | 248, 258 | met | `make test` (`hp_long_read_conflict`, `hp_long_read_hits`) |
+| High-priority 2 KB reads under 24 open best-effort accesses per port to other rows of their bank, 40 reads, full and reduced sizes | unloaded + tRC + tRFCpb + 16 = 280, 280 | 256, 279 | met | `make test` (`hp_2k_bank_conflict`, `hp_2k_bank_conflict@pnr`) |
 | High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 107, 58, 45 (worst of the 96 per-bank seeds of 200, switches mixed in) | met | `make regress` |
 | High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 201, 112, 56 (worst of the 104 all-bank seeds of 200; 34 seeds past a limit, each read past it behind one REFab of its rank) | missed | `make regress`, `make test` (`regress_hp_all_bank`) |
 | High-priority read, random regression, all-bank refresh, bound of the specification (unloaded + tRC + tRFCab + 16), set points 0, 1, 2 | 229, 128, 78 | 201, 112, 56 (the same seeds) | met | `make regress`, `make test` (`regress_hp_all_bank_refab`) |
-| Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 268, 228, 326, 678, 328, 465 | 202, 163, 260, 612, 263, 399 | met | `make test` (`blackout_pairs`) |
+| Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 268, 228, 326, 528, 328, 390 | 202, 163, 260, 462, 263, 324 | met | `make test` (`blackout_pairs`) |
 | Switch blackout with every queue full | 264 | 200 | met | `make test` (`blackout_full_queues`) |
 | Switch blackout when the script pays refresh debt | 562 | 498 | met | `make test` (`blackout_debt`) |
 | Switch blackout at maximum debt, all-bank and per-bank | 1747, 547 | 1544, 344 | met | `make test` (`blackout_max_debt*`) |
-| Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 822, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
+| Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 11 ps to spare beyond the 150 ps | met | `make synth` |
-| Size |  | 435,915 cells, 84,198 registers, 61,349 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 75.7 ps (TNS 0), hold worst slack 7.2 ps, 224,126 cells, 29,186 um2, 61.6 % utilization, no routed DRC violation, routed netlist equal to its RTL | met | `make pnr` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 19 ps to spare beyond the 150 ps | met | `make synth` |
+| Size |  | 444,337 cells, 84,409 registers, 62,387 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 79.8 ps to spare (handshakes), commands 276.1, write data 294.4, read data 717.9 | met | `make chain` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 11.4 ps (TNS 0), hold worst slack 7.9 ps, 267,824 cells, 34,593 um2, 62.5 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
@@ -154,8 +158,9 @@ and 1.
 
 The full design is past the 40,000 cells up to which the block is laid out whole, so `make pnr` lays out
 reduced sizes. It copies the RTL and sets these package constants in the copy: AR_DEPTH 8, AR_HP_RSV 2,
-AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4, SLOTS 4 and SLOTS_HP 2. Every port, width, channel, rank
-and bank, and the four 256 x 32 microcode RAM macros, stay as built. The copy is synthesized, placed and
+AW_DEPTH 4, RDQ_DEPTH 8, RDQ_HP_RSV 2, WRQ_DEPTH 4 and SLOTS 8. Every port, width, channel, rank and bank, the
+six high-priority read slots of each port and channel (SLOTS_HP), and the four 256 x 32 microcode RAM macros,
+stay as built. The copy is synthesized, placed and
 routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), which takes its clock
 and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, timed at the slow
 and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were run on the final
@@ -178,9 +183,9 @@ Measured on the same timing profile, with the channel model's eyes and drift (`d
 | Training time, CBT of set points 1 and 2 from set point 0 |  | 197 us, 216 us |  | `make test` (`sys_train3`) |
 | Training time, the other steps at set points 1 and 2 |  | 108 us, 166 us |  | `make test` (`sys_train3`) |
 | Switch blackout with the unit as the PHY's agent, under traffic | script + 64 = 346, 308, 405, 308, 338, 408 | 286, 211, 310, 211, 241, 313 | met | `make test` (`sys_train3`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 19 ps to spare beyond the 150 ps | met | `make synth-trn` |
-| Size |  | 74,382 cells, 13,667 registers, 10,474 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
-| Clock after routing, the whole unit | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 64.8 ps (TNS 0), hold worst slack 8.4 ps, 109,058 cells, 13,430 um2, 64.2 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr TOP=fly_trn_top` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 3 ps to spare beyond the 150 ps | met | `make synth-trn` |
+| Size |  | 82,575 cells, 13,773 registers, 11,295 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
+| Clock after routing, the whole unit | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 52.9 ps (TNS 0), hold worst slack 8.4 ps, 114,816 cells, 14,038 um2, 62.2 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr TOP=fly_trn_top` |
 
 The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 
@@ -190,12 +195,12 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
-| Unit and top-level tests | 385 of the 386 listed rows pass. The controller's 212 rows pass except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode), a known issue. The training unit's 157 bench, unit and model rows and the system bench's 17 rows (one and two ranks, x16 and byte mode) pass | `make test` |
-| Random regression | 200 of 200 seeds pass, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode | `make regress` |
-| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
-| Formal proofs | 32 of 32 pass: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst` | `make formal` |
-| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons. The training unit is not measured (see Known issues) | `make coverage` |
-| Test-plan cover points | the controller's 17 of 17 items with every bin hit. The training unit's 8 items are not measured | `make coverage` |
+| Unit and top-level tests | 421 rows are listed: the controller's 227 (two of them on the reduced sizes of `make pnr`), the training unit's 176 bench, unit and model rows and the system bench's 18. On a clean clone of the final RTL, every row passed except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode), a known issue, and six `sys_random` rows, which ran past the runner's 900 s wall-clock limit while three other builds and runs shared the machine and passed when rerun (see Known issues) | `make test` |
+| Random regression | 200 of 200 seeds passed before the high-priority burst marks were added to the scheduler, and 24 of 24 seeds after them, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode. The 200 seeds were not rerun | `make regress` |
+| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived, in the last full run. On the final RTL the rows of every changed unit were rerun (59 rows, `dv/mutants/run_mutants.sh` with a table of those rows): each was killed, waived or proved, and m64 to m67, whose tests reported the fault but ran past the 900 s wall-clock limit on the shared machine, were rerun alone and killed. All seven proofs were rerun and pass, m49 with the arbiter's new rank enables as a shared input of its miter. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| Formal proofs | 32 of 32 passed in the last full run: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. On the final RTL the proofs of the changed units were rerun one by one and pass: the scheduler's eight, `seq_reach`, `seq_progress` (to its depth of 100 with a longer limit than the target's), `trn_mux_own`, `trn_ctl_own`, `trn_ctl_bound`, the eye finder's nine, `trn_track_gap`, `trn_track_store` and the divider's three. `make formal` was not run as a whole | `make formal` |
+| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, measured before the fixes of this release. It was not measured again on the final RTL, whose new controller rows were run under the coverage build of Verilator and pass. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 of 17 items with every bin hit, measured before the fixes of this release. The training unit's 8 items are not measured | `make coverage` |
 | Equivalence | the synthesized netlist of the full controller is equal to the RTL, and each routed netlist of `make pnr` to its RTL | `make equiv`, `make pnr` |
 | Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
@@ -232,13 +237,21 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
   asserts in simulation but no proof covers.
 - The proofs of the high-priority bound run at depth 20 with two read entries and timing values of at most 3
   (4 for the margin pair). Derating and the age escape are outside them and are checked in simulation only.
-- At the reduced sizes of `make pnr`, the synthesis estimate misses the clock (by 66 ps in the last run, on a
-  path from `s_axi_arsize` into the front end's AR table), although the routed layout meets setup.
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
 - The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a trial with
   20 ps gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
+- A master that holds `rready` low during its own high-priority burst keeps the bank marks of that burst, so
+  best-effort ACT and PRE to those banks, and self-refresh entry, wait until its R channel moves, and the age
+  cap does not release them (`doc/design.rst`, Scheduler).
+- Best-effort write turns can still start in the gaps between the groups of chunks of a long high-priority
+  read, because the turn logic sees only queued high-priority entries. `hp_2k_bank_conflict`,
+  `hp_long_read_conflict` and `hp_long_read_hits` meet the bound with it.
+- A trial build with SLOTS 6 and SLOTS_HP 4, which is neither the built nor the layout size, never completed
+  the 2 KB high-priority reads of `hp_2k_bank_conflict` (the bench's transaction timeout fired). The built
+  sizes (16 and 6) and the layout sizes (8 and 6) pass. The RTL from before the high-priority burst marks hangs
+  the same way at those sizes. The cause was not analysed.
 
 Training unit:
 
@@ -247,7 +260,9 @@ Training unit:
   bench does not build under Verilator, which runs out of memory when it inlines the test program's tasks, and
   the system bench's Verilator build alone takes longer than the whole coverage run. `make coverage` therefore
   measures the controller only. Until it measures the unit, the unit is not released.
-- CI took 48 minutes against the aim of half an hour, most of it the controller's coverage builds.
+- CI took 60 minutes in its last run against the aim of half an hour, most of it the controller's coverage builds.
+  The `sys_random` rows take several minutes each, so on a machine shared with other builds they can pass the
+  runner's 900 s wall-clock limit: six did so in one run on a clean clone and passed when run again.
 - `make synth-trn`, `make pnr TOP=fly_trn_top` and `make gls TOP=fly_trn_top` run outside CI. They were run
   on the final RTL.
 - A window cut at its deadline still completes the operation that an engine has taken (up to a whole point),
@@ -259,9 +274,12 @@ Training unit:
   away from the eye centre (up to 4 codes at set point 0 after tracking at set point 2), because the read
   loops follow the drift in steps of the set point at which they ran. The budget of the specification allows
   for it, and the measured worst is 6 codes with the drift since the last step.
-- A write offset or read step that the store takes in the cycle of a new burst's command reaches the outputs
-  after that burst and the ones that follow it without a gap, so under unbroken traffic it can wait longer
-  than `GAP_TIMEOUT` without a step window being requested.
+- A step that is cut (deadline, `CMD.ABORT` or a withdrawn acknowledge) sends no CBT exit and none of the
+  MR13, MR2 or MR14 writes that end it, so the DRAM can stay in command-bus training, in write leveling or at
+  a trial VrefDQ, and must be initialized again, as the specification states.
+- A reset of the unit alone while a step's results are going to the store stops them at once, so that step can
+  be left partly written. A reset of the unit while a BASE round waits to write its references loses them for
+  the dies not yet written, which keep their old d0 with the new D.
 - A re-centring position below code 0 is taken as 0, so the drift sum stops at that clamp.
 - `trn_two_dies` drives one die's tDQS2DQ to about 660 ps, past the 250 to 600 ps range over which the
   channel model keeps its write eyes within the code range at every set point. It stays at set point 0, where
