@@ -27,6 +27,7 @@ set sdcs {}
 set files {}
 set top ""
 set threads 1
+set effort ""
 set same_polarity 0
 set stages ""
 set netlist ""
@@ -52,6 +53,7 @@ while { [llength $words] > 0 } {
     -f { lappend files {*}[read_file_list $value] }
     --top { set top $value }
     --threads { set threads $value }
+    --effort { set effort $value }
     --stages { set stages $value }
     -o { set netlist $value }
     --stat { set stat $value }
@@ -94,11 +96,14 @@ foreach sdc $sdcs {
 }
 
 # build and write
-if { $stages ne "" } {
-  synthesize -stages $stages
-} else {
-  synthesize
+set build_options {}
+if { $effort ne "" } {
+  lappend build_options -effort $effort
 }
+if { $stages ne "" } {
+  lappend build_options -stages $stages
+}
+synthesize {*}$build_options
 write_netlist $netlist
 if { $stat ne "" } {
   report_cell_usage > $stat

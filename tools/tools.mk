@@ -1,5 +1,6 @@
-# simulator: compiles and runs in one call, exits non-zero on $error or a failed assertion
-SIM_CMD ?= poppy sim --cache $(BUILD)/simcache
+# simulator: compiles and runs in one call, exits non-zero on $error or a failed assertion. The 100th error
+# ends the run, so an assertion that fails in every cycle can't fill the disk before the bench's watchdog
+SIM_CMD ?= poppy sim --cache $(BUILD)/simcache --stop-after-errors 100
 
 # synthesis front end as the elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CMD ?= gatesyn lint --rules chip --no-latches
@@ -16,7 +17,8 @@ CELL_LIB_FILES := $(foreach kind,SIMPLE INVBUF AO OA SEQ,$(wildcard $(ASAP7_LIB)
 CELL_LIBS := $(foreach lib,$(CELL_LIB_FILES),--lib $(lib))
 SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_256x32.lib
 SYNTH_FLAGS := -D FLY_MACROS --threads 4 --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*'
-SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --stages $(BUILD)/synth/stages --reports $(BUILD)/synth
+# the controller at high effort, because the default leaves its reset-gated phy outputs short of the clock
+SYNTH_CMD ?= gatesyn tools/synth.tcl $(SYNTH_FLAGS) --effort high --stages $(BUILD)/synth/stages --reports $(BUILD)/synth
 
 # the training unit, with its code-store macro
 TRN_SYNTH_LIBS := $(CELL_LIBS) --lib $(ASAP7_LIB)/fakeram7_128x64.lib
