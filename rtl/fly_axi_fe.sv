@@ -73,6 +73,8 @@ module fly_axi_fe
   logic                                                      ar_fire;
   logic [  AR_IDX_W-1:0]                                     ar_idx;
   logic                                                      ar_split_free;
+  logic                                                      ar_mark;
+  logic                                                      r_stall;
 
   logic [AR_ENTRIES-1:0][          AXI_ID_W-1:0]             ent_id;
   logic [AR_ENTRIES-1:0][        AXI_ADDR_W-1:0]             ent_addr;
@@ -83,6 +85,8 @@ module fly_axi_fe
   logic [AR_ENTRIES-1:0]                                     ent_hp;
   logic [AR_ENTRIES-1:0][                   1:0]             ent_resp;
   logic [AR_ENTRIES-1:0]                                     ent_split_ok;
+  logic [AR_ENTRIES-1:0]                                     ent_keep;
+  logic [ NUM_LANES-1:0]                                     lane_hold;
 
   logic [ NUM_LANES-1:0]                                     cand_valid;
   logic [ NUM_LANES-1:0][          AR_IDX_W-1:0]             cand_idx;
@@ -123,7 +127,8 @@ module fly_axi_fe
   logic [    PAGE_W-1:0]                                     aw_wrap_mask;
   logic [           1:0]                                     aw_resp;
 
-  // lock, cache and prot change nothing, writes carry no class, and w beats are counted by len
+  // lock, cache and prot change nothing, writes carry no class, w beats are counted by len, and
+  // best-effort bursts hold no banks
   logic                                                      unused_inputs;
   assign unused_inputs = ^{
     s_axi_awlock,
@@ -133,7 +138,8 @@ module fly_axi_fe
     s_axi_wlast,
     s_axi_arlock,
     s_axi_arcache,
-    s_axi_arprot
+    s_axi_arprot,
+    lane_hold[0]
   };
 
   // The map and capacity are decoded into a register of their own, which takes them off the AR and AW
@@ -202,6 +208,8 @@ module fly_axi_fe
     .ar_ready     (ar_ready),
     .ar_idx       (ar_idx),
     .ar_split_free(ar_split_free),
+    .ar_mark      (ar_mark),
+    .r_stall      (r_stall),
     .ent_id       (ent_id),
     .ent_addr     (ent_addr),
     .ent_len      (ent_len),
@@ -210,6 +218,7 @@ module fly_axi_fe
     .ent_hp       (ent_hp),
     .ent_resp     (ent_resp),
     .ent_split_ok (ent_split_ok),
+    .ent_keep     (ent_keep),
     .cand_valid   (cand_valid),
     .cand_idx     (cand_idx),
     .cand_pick    (cand_pick),
@@ -222,6 +231,15 @@ module fly_axi_fe
   );
 
   assign ar_fire = s_axi_arvalid && s_axi_arready;
+
+  // r stall, taken straight from the port into a register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_stall <= 1'b0;
+    end else begin
+      r_stall <= r_valid && !s_axi_rready;
+    end
+  end
 
   // splitter lanes, 0 best effort and 1 high priority
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -242,6 +260,7 @@ module fly_axi_fe
       .ent_size      (ent_size),
       .ent_wrap_mask (ent_wrap_mask),
       .ent_split_ok  (ent_split_ok),
+      .ent_keep      (ent_keep),
       .new_valid     (new_valid[l]),
       .new_idx       (ar_idx),
       .new_id        (s_axi_arid),
@@ -250,6 +269,8 @@ module fly_axi_fe
       .new_size      (s_axi_arsize),
       .new_wrap_mask (ar_wrap_mask),
       .new_split_free(ar_split_free),
+      .new_mark      (ar_mark),
+      .r_stall       (r_stall),
       .slot_ok       (slot_ok[l]),
       .slot_idx      (slot_idx[l]),
       .rd_grant      (lane_grant[l]),
@@ -263,9 +284,12 @@ module fly_axi_fe
       .done          (done[l]),
       .done_idx      (done_idx[l]),
       .rd_valid      (chunk.rd_valid[l]),
-      .rd_chunk      (chunk.rd_chunk[l])
+      .rd_chunk      (chunk.rd_chunk[l]),
+      .hold          (lane_hold[l])
     );
   end
+
+  assign chunk.rd_hold = lane_hold[1];
 
   fly_axi_fe_slots u_slots (
     .clk          (clk),

@@ -20,6 +20,10 @@ module fly_axi_fe_ar
   output logic                  ar_ready,
   output logic [  AR_IDX_W-1:0] ar_idx,
   output logic                  ar_split_free,
+  output logic                  ar_mark,
+
+  // r stalled in the previous cycle
+  input logic r_stall,
 
   // table contents
   output logic [AR_ENTRIES-1:0][  AXI_ID_W-1:0] ent_id,
@@ -30,6 +34,7 @@ module fly_axi_fe_ar
   output logic [AR_ENTRIES-1:0]                 ent_hp,
   output logic [AR_ENTRIES-1:0][           1:0] ent_resp,
   output logic [AR_ENTRIES-1:0]                 ent_split_ok,
+  output logic [AR_ENTRIES-1:0]                 ent_keep,
 
   // splitter lanes
   output logic [NUM_LANES-1:0]                 cand_valid,
@@ -74,6 +79,13 @@ module fly_axi_fe_ar
   logic                                  tail_done;
   logic [ NUM_LANES-1:0]                 old_done;
   logic [ NUM_LANES-1:0][  AXI_ID_W-1:0] done_id;
+
+  logic [AR_ENTRIES-1:0]                 ent_mark;
+  logic [AR_ENTRIES-1:0]                 ent_stalled;
+  logic [AR_ENTRIES-1:0]                 free_hot;
+  logic [AR_ENTRIES-1:0]                 unmarked;
+  logic [       IDS-1:0]                 id_unmarked;
+  logic                                  hp_unmarked;
 
   logic [      SPAN-1:0][  AXI_ID_W-1:0] id_at;
   logic [      SPAN-1:0]                 link_at;
@@ -169,6 +181,38 @@ module fly_axi_fe_ar
     end
   end
 
+  // burst marks
+  // A high-priority read that could wait for a read without marks, by its id's order on r or
+  // for reorder slots that an older high-priority read holds, gets none, as they could hold what
+  // it waits for. The summaries are registered from the table's next state, which keeps the
+  // id compare off the AR decision.
+  assign ar_mark  = ar_hp && !id_unmarked[ar_id] && !hp_unmarked;
+  assign ent_keep = ent_mark & ~ent_stalled;
+
+  always_comb begin
+    free_hot = '0;
+    free_hot[free_idx] = free_valid;
+  end
+
+  assign unmarked = ent_valid & ~free_hot & ~ent_mark;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_unmarked <= '0;
+      hp_unmarked <= 1'b0;
+    end else begin
+      for (int i = 0; i < IDS; i++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int e = 0; e < AR_ENTRIES; e++) begin
+          hit |= unmarked[e] && (ent_id[e] == AXI_ID_W'(i));
+        end
+        id_unmarked[i] <= hit || (fire && (ar_id == AXI_ID_W'(i)) && !ar_mark);
+      end
+      hp_unmarked <= |(unmarked & ent_hp) || (fire && ar_hp && !ar_mark);
+    end
+  end
+
   // entry state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,6 +256,16 @@ module fly_axi_fe_ar
       ent_next <= '0;
     end else if (append && split_busy[ar_id] && !tail_done) begin
       ent_next[split_tail[ar_id]] <= ar_idx;
+    end
+  end
+
+  // The mark flags are read only for valid entries and are set at allocation, so they take no
+  // reset, which keeps the late reset input's fanout as it was.
+  always_ff @(posedge clk) begin
+    ent_stalled <= ent_stalled | {AR_ENTRIES{r_stall}};
+    if (fire) begin
+      ent_mark[ar_idx]    <= ar_mark;
+      ent_stalled[ar_idx] <= 1'b0;
     end
   end
 

@@ -41,7 +41,13 @@ module fly_axi_fe_chk
   input logic      [    NUM_CH-1:0]                wr_grant,
   input logic      [ NUM_LANES-1:0]                form,
   input logic      [ NUM_LANES-1:0][ AXI_ID_W-1:0] form_id,
-  input logic                                      w_burst_last
+  input logic                                      w_burst_last,
+  input logic                                      r_stall,
+  input logic                                      rd_hold,
+  input logic      [AR_ENTRIES-1:0]                ent_keep,
+  input logic                                      split_active,
+  input logic      [$clog2(AR_ENTRIES)-1:0]        ar_idx,
+  input logic      [$clog2(AR_ENTRIES)-1:0]        split_idx
 );
 
   default clocking cb @(posedge clk);
@@ -107,6 +113,24 @@ module fly_axi_fe_chk
   a_one_id :
   assert property (form[0] && form[1] |-> form_id[0] != form_id[1]);
 
+  // A burst's marks are allowed only while its entry carries them and r has not stalled since
+  // its acceptance. The entry of the chunk in the register is tracked here.
+  logic [$clog2(AR_ENTRIES)-1:0] chunk_idx;
+  logic                          chunk_ok;
+
+  always_ff @(posedge clk) begin
+    if (form[1]) begin
+      chunk_idx <= split_active ? split_idx : ar_idx;
+    end
+  end
+
+  assign chunk_ok = rd_valid[1] ? ent_keep[chunk_idx] : (split_active && ent_keep[split_idx]);
+
+  a_hold_stall :
+  assert property (r_stall |-> !rd_hold);
+  a_hold_marked :
+  assert property (rd_hold |-> chunk_ok);
+
 endmodule
 
 bind fly_axi_fe fly_axi_fe_chk u_chk (
@@ -150,5 +174,11 @@ bind fly_axi_fe fly_axi_fe_chk u_chk (
   .wr_grant     (wr_grant),
   .form         (form),
   .form_id      (form_id),
-  .w_burst_last (u_wr.step_last)
+  .w_burst_last (u_wr.step_last),
+  .r_stall      (r_stall),
+  .rd_hold      (chunk.rd_hold),
+  .ent_keep     (ent_keep),
+  .split_active (g_lane[1].u_lane.split_active),
+  .ar_idx       (ar_idx),
+  .split_idx    (g_lane[1].u_lane.split_idx)
 );

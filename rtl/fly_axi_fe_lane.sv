@@ -19,6 +19,7 @@ module fly_axi_fe_lane
   input logic [AR_ENTRIES-1:0][           2:0] ent_size,
   input logic [AR_ENTRIES-1:0][    PAGE_W-1:0] ent_wrap_mask,
   input logic [AR_ENTRIES-1:0]                 ent_split_ok,
+  input logic [AR_ENTRIES-1:0]                 ent_keep,
 
   // burst accepted in this cycle
   input logic                  new_valid,
@@ -29,6 +30,10 @@ module fly_axi_fe_lane
   input logic [           2:0] new_size,
   input logic [    PAGE_W-1:0] new_wrap_mask,
   input logic                  new_split_free,
+  input logic                  new_mark,
+
+  // r stalled in the previous cycle
+  input logic r_stall,
 
   // reorder slots and queue grants
   input logic [NUM_CH-1:0]             slot_ok,
@@ -45,7 +50,8 @@ module fly_axi_fe_lane
   output logic                     done,
   output logic      [AR_IDX_W-1:0] done_idx,
   output logic                     rd_valid,
-  output rd_chunk_t                rd_chunk
+  output rd_chunk_t                rd_chunk,
+  output logic                     hold
 );
 
   localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
@@ -62,6 +68,8 @@ module fly_axi_fe_lane
   logic       [  AXI_LEN_W-1:0] split_left;
   logic       [            2:0] split_size;
   logic       [     PAGE_W-1:0] split_wrap_mask;
+  logic                         split_keep;
+  logic                         chunk_keep;
 
   // chunk source, the splitter or the burst being accepted
   logic       [   AR_IDX_W-1:0] src_idx;
@@ -89,6 +97,7 @@ module fly_axi_fe_lane
   logic       [  AXI_LEN_W-1:0] table_len;
   logic       [            2:0] table_size;
   logic       [     PAGE_W-1:0] table_wrap_mask;
+  logic                         table_keep;
   logic                         split_form;
   logic                         bypass_form;
   logic                         lane_idle;
@@ -161,12 +170,14 @@ module fly_axi_fe_lane
     table_len = '0;
     table_size = '0;
     table_wrap_mask = '0;
+    table_keep = 1'b0;
     for (int e = 0; e < AR_ENTRIES; e++) begin
       table_id |= ent_id[e] & {AXI_ID_W{cand_pick[e]}};
       table_addr |= ent_addr[e] & {AXI_ADDR_W{cand_pick[e]}};
       table_len |= ent_len[e] & {AXI_LEN_W{cand_pick[e]}};
       table_size |= ent_size[e] & {3{cand_pick[e]}};
       table_wrap_mask |= ent_wrap_mask[e] & {PAGE_W{cand_pick[e]}};
+      table_keep |= ent_keep[e] & cand_pick[e];
     end
   end
 
@@ -206,6 +217,33 @@ module fly_axi_fe_lane
       split_left <= next_left;
     end
   end
+
+  // Marks are allowed for the burst being split and for the chunk in the register, each until
+  // r stalls. The register may hold the last chunk of the previous burst, which stays the
+  // current one for the queues until that chunk enters.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_keep <= 1'b0;
+    end else if (take) begin
+      split_keep <= (LANE != 0) && table_keep && !r_stall;
+    end else if (lane_idle) begin
+      split_keep <= (LANE != 0) && take_new && new_mark;
+    end else if (r_stall) begin
+      split_keep <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_keep <= 1'b0;
+    end else if (form) begin
+      chunk_keep <= split_active ? (split_keep && !r_stall) : ((LANE != 0) && new_mark);
+    end else if (r_stall) begin
+      chunk_keep <= 1'b0;
+    end
+  end
+
+  assign hold = (rd_valid ? chunk_keep : (split_active && split_keep)) && !r_stall;
 
   // chunk register, held until its channel grants it
   always_ff @(posedge clk) begin

@@ -23,6 +23,7 @@ module fly_cmd_queue
   logic [NUM_PORTS-1:0][NUM_LANES-1:0] rd_req;
   rd_chunk_t [NUM_PORTS-1:0][NUM_LANES-1:0] rd_cand;
   logic [NUM_PORTS-1:0] hp_last;
+  logic [NUM_PORTS-1:0] hp_hold;
   logic [NUM_PORTS-1:0] wr_ask;
   logic [NUM_PORTS-1:0] wr_req;
   wr_beat_t [NUM_PORTS-1:0] beat;
@@ -79,6 +80,7 @@ module fly_cmd_queue
       assign rd_req[p][l] = chunk[p].rd_valid[l] && (chunk[p].rd_chunk[l].ch == CH_W'(CH));
     end
     assign hp_last[p] = chunk[p].rd_valid[LANE_HP] && chunk[p].rd_chunk[LANE_HP].last;
+    assign hp_hold[p] = chunk[p].rd_hold;
     assign wr_ask[p] = chunk[p].wr_valid && (chunk[p].wr_beat.ch == CH_W'(CH));
     assign wr_req[p] = wr_ask[p] && (!chunk[p].wr_beat.first || !(&wr_busy));
   end
@@ -158,6 +160,8 @@ module fly_cmd_queue
   // A long burst enters in groups as its reorder slots free, so between groups none of
   // its entries may be queued. Each port marks the banks its burst has entered here until
   // the burst's last chunk enters a queue, which keeps the scheduler's holds on the row.
+  // The front end lowers the hold for a burst that may wait on what the marks hold, and
+  // the marks go at once.
   logic [NUM_PORTS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep_q;
   logic [NUM_PORTS-1:0] hp_keep_end;
 
@@ -165,7 +169,7 @@ module fly_cmd_queue
     assign hp_keep_end[p] = hp_last[p] && (rd_gnt[p][LANE_HP] || (rd_cand[p][LANE_HP].ch != CH_W'(CH)));
 
     always_ff @(posedge clk) begin
-      if (!rst_n || hp_keep_end[p]) begin
+      if (!rst_n || hp_keep_end[p] || !hp_hold[p]) begin
         hp_keep_q[p] <= '0;
       end else if (rd_gnt[p][LANE_HP]) begin
         hp_keep_q[p][rd_cand[p][LANE_HP].addr.rank][rd_cand[p][LANE_HP].addr.bank] <= 1'b1;

@@ -18,6 +18,7 @@ module fly_cmd_queue_chk
   // banks of high-priority bursts still entering
   input logic [NUM_PORTS-1:0][NUM_RANKS-1:0][NUM_BANKS-1:0] hp_keep,
   input logic [NUM_PORTS-1:0]                               hp_keep_end,
+  input logic [NUM_PORTS-1:0]                               hp_hold,
 
   // entries
   input logic       [RDQ_DEPTH-1:0]                rd_valid,
@@ -259,11 +260,14 @@ module fly_cmd_queue_chk
     always_ff @(posedge clk) begin
       entering_q <= entering;
       keep_q     <= hp_keep[p];
-      set_q      <= rd_gnt[p][LANE_HP] && !hp_keep_end[p];
+      set_q      <= rd_gnt[p][LANE_HP] && !hp_keep_end[p] && hp_hold[p];
     end
 
     // cleared once the last chunk has entered a queue, raised only for an entering chunk's bank
     assert property (hp_keep_end[p] |=> hp_keep[p] == '0);
+    // a burst without marks, or whose r has stalled, holds no bank
+    a_keep_hold :
+    assert property (!hp_hold[p] |=> hp_keep[p] == '0);
     assert property ((hp_keep[p] & ~keep_q) != '0 |-> set_q && ((hp_keep[p] & ~keep_q) == entering_q));
   end
 
@@ -283,6 +287,7 @@ bind fly_cmd_queue fly_cmd_queue_chk #(
   .wr_ask      (wr_ask),
   .hp_keep     (hp_keep_q),
   .hp_keep_end (hp_keep_end),
+  .hp_hold     (hp_hold),
   .rd_valid    (rd_valid),
   .rd_entry    (qs.rd_entry),
   .rd_older    (qs.rd_older),

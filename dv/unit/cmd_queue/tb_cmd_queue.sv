@@ -96,6 +96,7 @@ module tb_cmd_queue;
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign chunk_if[p].rd_valid = drv_rd_valid[p];
     assign chunk_if[p].rd_chunk = drv_rd_chunk[p];
+    assign chunk_if[p].rd_hold  = 1'b1;
     assign chunk_if[p].wr_valid = drv_wr_valid[p];
     assign chunk_if[p].wr_beat  = drv_wr_beat[p];
   end
