@@ -27,6 +27,8 @@ module fly_refresh
   localparam int WINDOW_W = 11;
   localparam logic [WINDOW_W-1:0] SWITCH_SLACK = WINDOW_W'(128);
   localparam logic [WINDOW_W-1:0] REFAB_SLACK = WINDOW_W'(16);
+  localparam logic [WINDOW_W-1:0] REFPB_SLACK = WINDOW_W'(32);
+  localparam logic [WINDOW_W-1:0] ROW_SLACK = WINDOW_W'(320);
   localparam int SETTLE_W = 3;
   localparam int FLIGHT_W = 3;
   localparam int DEVICE_POSTPONE = 8;
@@ -52,10 +54,14 @@ module fly_refresh
   logic        [NUM_RANKS-1:0][BANK_W-1:0] cand_bank;
   logic        [NUM_RANKS-1:0]             cand_forced;
   logic        [NUM_RANKS-1:0]             cand_owed;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] row_kept;
   logic        [NUM_RANKS-1:0]             poll_pending;
   logic        [NUM_RANKS-1:0]             rank_ready;
   logic        [ WINDOW_W-1:0]             switch_window;
   logic        [ WINDOW_W-1:0]             refab_window;
+  logic        [ WINDOW_W-1:0]             row_close_q;
+  logic        [ WINDOW_W-1:0]             pb_window;
+  logic        [ WINDOW_W-1:0]             row_window;
   logic        [ SETTLE_W-1:0]             settle_q;
   logic                                    switch_ok_q;
   logic        [     SP_W-1:0]             active_sp_q;
@@ -64,6 +70,8 @@ module fly_refresh
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  LIMIT_W-1:0]             rank_exit_owed   [NUM_RANKS];
+  logic        [NUM_RANKS-1:0]             rank_pb_room;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] rank_row_early;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [NUM_RANKS-1:0]             rank_pd;
   logic        [NUM_RANKS-1:0]             rank_sr;
@@ -126,6 +134,33 @@ module fly_refresh
       refab_window <= '0;
     end else begin
       refab_window <= WINDOW_W'(cfg.tim.rfc_ab) + WINDOW_W'(cfg.tim.rc) + REFAB_SLACK;
+    end
+  end
+
+  // time a forced REFpb needs to close a row and issue, in two stages
+  always_ff @(posedge clk) begin
+    logic [WINDOW_W-1:0] ras_term;
+    logic [WINDOW_W-1:0] write_term;
+    logic [WINDOW_W-1:0] longest;
+    ras_term   = WINDOW_W'(cfg.tim.ras) + WINDOW_W'(cfg.tim.d_ras);
+    write_term = WINDOW_W'(cfg.tim.rcd) + WINDOW_W'(cfg.tim.d_rcd) + WINDOW_W'(cfg.tim.wtp);
+    longest    = (ras_term > write_term) ? ras_term : write_term;
+    if (!rst_n) begin
+      row_close_q <= '0;
+      pb_window   <= '0;
+    end else begin
+      row_close_q <= (longest > WINDOW_W'(cfg.tim.pbr2pbr)) ? longest : WINDOW_W'(cfg.tim.pbr2pbr);
+      pb_window   <= row_close_q + WINDOW_W'(cfg.tim.rp_pb) + WINDOW_W'(cfg.tim.d_rp) + REFPB_SLACK;
+    end
+  end
+
+  // longest a high-priority read within its bound keeps a row: 256 beats, a row cycle,
+  // a REFpb and its overheads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_window <= '0;
+    end else begin
+      row_window <= WINDOW_W'(cfg.tim.rc) + WINDOW_W'(cfg.tim.rfc_pb) + ROW_SLACK;
     end
   end
 
@@ -210,9 +245,14 @@ module fly_refresh
         .switch_window   (switch_window),
         .switch_wait     (status.switch_wait),
         .refab_window    (refab_window),
+        .pb_window       (pb_window),
+        .row_window      (row_window),
         .interval_end    (sp_changed),
         .seen_refab      (hit && (refr.cmd.cmd == CMD_REFAB)),
         .seen_refpb      (hit && (refr.cmd.cmd == CMD_REFPB)),
+        .seen_act        (hit && (refr.cmd.cmd == CMD_ACT)),
+        .seen_pre        (hit && (refr.cmd.cmd == CMD_PRE)),
+        .seen_preab      (hit && (refr.cmd.cmd == CMD_PREAB)),
         .seen_bank       (refr.cmd.bank),
         .seen_pde        (hit && (refr.cmd.cmd == CMD_PDE)),
         .seen_pdx        (hit && (refr.cmd.cmd == CMD_PDX)),
@@ -230,10 +270,13 @@ module fly_refresh
         .cand_bank       (cand_bank[r]),
         .cand_forced     (cand_forced[r]),
         .cand_owed       (cand_owed[r]),
+        .row_kept        (row_kept[r]),
         .poll_pending    (poll_pending[r]),
         .switch_ready    (rank_ready[r]),
         .debt            (rank_debt[r]),
         .exit_owed       (rank_exit_owed[r]),
+        .pb_room         (rank_pb_room[r]),
+        .row_early       (rank_row_early[r]),
         .in_pd           (rank_pd[r]),
         .in_sr           (rank_sr[r]),
         .derate          (rank_derate[r]),
@@ -250,6 +293,7 @@ module fly_refresh
       .cand_bank  (cand_bank),
       .cand_forced(cand_forced),
       .cand_owed  (cand_owed),
+      .row_kept   (row_kept),
       .in_pd      (rank_pd),
       .in_sr      (rank_sr),
       .rank_enable(rank_enable),

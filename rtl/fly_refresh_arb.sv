@@ -8,6 +8,7 @@ module fly_refresh_arb
     input  logic [NUM_RANKS-1:0][BANK_W-1:0] cand_bank,
     input  logic [NUM_RANKS-1:0]             cand_forced,
     input  logic [NUM_RANKS-1:0]             cand_owed,
+    input  logic [NUM_RANKS-1:0][NUM_BANKS-1:0] row_kept,
     input  logic [NUM_RANKS-1:0]             in_pd,
     input  logic [NUM_RANKS-1:0]             in_sr,
     input  logic [NUM_RANKS-1:0]             rank_enable,
@@ -69,9 +70,11 @@ module fly_refresh_arb
   // A forced poll is not held, so that a forced refresh of any rank can take its place
   // while the scheduler waits for a slot on the data bus for the MRR. A forced refresh is
   // dropped once its rank no longer needs it, as when a switch that it paid for has been
-  // dispatched and its script has refreshed the rank.
+  // dispatched and its script has refreshed the rank. A REFpb picked just before a
+  // high-priority ACT to its bank is dropped as well, so that it does not close that row.
   assign hold = valid_q && forced_q && !stale && (cmd_q != CMD_MRR)
-             && cand_valid[rank_q] && cand_forced[rank_q];
+             && cand_valid[rank_q] && cand_forced[rank_q]
+             && !((cmd_q == CMD_REFPB) && row_kept[rank_q][bank_q]);
 
   // The request stays off for two cycles after an acknowledge, so the broadcast of the
   // issued command has reached the rank state before the next candidate is taken. The

@@ -22,12 +22,21 @@ module fly_refresh_chk
     input logic        [NUM_RANKS-1:0]                rank_pd,
     input logic        [NUM_RANKS-1:0]                rank_sr,
     input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp,
+    input logic                                       cmd_valid,
+    input cmd_e                                       cmd,
+    input logic        [NUM_RANKS-1:0]                cmd_cs,
+    input logic        [   BANK_W-1:0]                cmd_bank,
+    input logic                                       switch_wait,
+    input logic        [NUM_RANKS-1:0]                pb_room,
+    input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] row_early,
+    input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] row_kept,
     input logic signed [   DEBT_W-1:0]                debt          [NUM_RANKS],
     input logic        [          3:0]                exit_owed     [NUM_RANKS],
     input logic                                       ev_overdue
 );
 
   localparam logic signed [DEBT_W-1:0] DEBT_TOP = DEBT_W'(15);
+  localparam logic signed [DEBT_W-1:0] DEBT_DEVICE = DEBT_W'(8);
 
   logic                                       power_moved;
   logic                                       power_moved_q;
@@ -43,6 +52,18 @@ module fly_refresh_chk
   logic        [NUM_RANKS-1:0]                sr_q;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] bank_hp_q;
   logic signed [   DEBT_W-1:0]                debt_q         [NUM_RANKS];
+  logic                                       req_valid_q;
+  logic                                       req_forced_q;
+  logic                                       req_ack_q;
+  cmd_e                                       req_cmd_q;
+  logic        [   BANK_W-1:0]                req_bank_q;
+  logic                                       switch_wait_q;
+  logic        [NUM_RANKS-1:0]                pb_room_q;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_row;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] open_row;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_row_q;
+  logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_row_qq;
+  logic                                       req_kept;
 
   // history
   always_ff @(posedge clk) begin
@@ -55,7 +76,60 @@ module fly_refresh_chk
     power_moved_q <= power_moved;
     limits_q      <= {pullin_limit, postpone_limit};
     limits_qq     <= limits_q;
+    req_valid_q   <= req_valid;
+    req_forced_q  <= req_forced;
+    req_ack_q     <= req_ack;
+    req_cmd_q     <= req_cmd;
+    req_bank_q    <= req_bank;
+    switch_wait_q <= switch_wait;
+    pb_room_q     <= pb_room;
+    hp_row_q      <= hp_row;
+    hp_row_qq     <= hp_row_q;
   end
+
+  // a bank's row is held for a high-priority read that opened it or found it open, unless its
+  // rank forced the bank's REFpb early at a low lead
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp_row <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (!bank_hp[r][b]) begin
+            hp_row[r][b] <= 1'b0;
+          end else if (cmd_valid && cmd_cs[r] && (cmd_bank == BANK_W'(b)) && (cmd == CMD_ACT)) begin
+            hp_row[r][b] <= !row_early[r][b];
+          end else if (cmd_valid && cmd_cs[r] && ((cmd == CMD_PREAB)
+                       || ((cmd == CMD_PRE) && (cmd_bank == BANK_W'(b))))) begin
+            hp_row[r][b] <= 1'b0;
+          end else if (!bank_hp_q[r][b] && open_row[r][b] && !row_early[r][b]) begin
+            hp_row[r][b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // open rows from the command broadcast
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_row <= '0;
+    end else if (cmd_valid) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (cmd_cs[r] && ((cmd == CMD_PREAB) || ((cmd == CMD_PRE) && (cmd_bank == BANK_W'(b))))) begin
+            open_row[r][b] <= 1'b0;
+          end else if (cmd_cs[r] && (cmd == CMD_ACT) && (cmd_bank == BANK_W'(b))) begin
+            open_row[r][b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a forced request held over from the cycle before
+  assign req_kept = req_valid_q && req_forced_q && !req_ack_q && (req_cmd == req_cmd_q)
+                 && (req_rank == req_rank_q) && (req_bank == req_bank_q);
 
   // the thresholds follow a limit change two cycles late
   assign limits_steady = (limits_q == {pullin_limit, postpone_limit}) && (limits_qq == limits_q);
@@ -92,7 +166,7 @@ module fly_refresh_chk
   a_forced_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_forced && (req_cmd != CMD_MRR) && !req_ack && !power_moved
-    && cand_forced[req_rank]
+    && cand_forced[req_rank] && !((req_cmd == CMD_REFPB) && row_kept[req_rank][req_bank])
     |=> (req_valid && req_forced && $stable(
       req_cmd
   ) && $stable(
@@ -139,12 +213,31 @@ module fly_refresh_chk
     req_valid && !req_forced && (req_cmd == CMD_REFPB)
     |-> !bank_hp_q[req_rank][req_bank]);
 
+  // a new forced REFpb closes no row that a high-priority read opened while the debt is
+  // below 8, or 8 with room to issue before the next expiry, unless a switch waits
+  a_hp_row_spared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_forced && (req_cmd == CMD_REFPB) && !req_kept && !switch_wait_q
+    && hp_row_q[req_rank][req_bank]
+    |-> (debt_q[req_rank] > DEBT_DEVICE) || ((debt_q[req_rank] == DEBT_DEVICE) && !pb_room_q[req_rank]));
+
+  // a held forced REFpb is dropped within two cycles of a high-priority ACT to its bank
+  a_hp_row_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_forced && (req_cmd == CMD_REFPB) && req_kept && !switch_wait_q
+    && hp_row_q[req_rank][req_bank] && hp_row_qq[req_rank][req_bank]
+    |-> (debt_q[req_rank] > DEBT_DEVICE) || ((debt_q[req_rank] == DEBT_DEVICE) && !pb_room_q[req_rank]));
+
   a_debt_paid_before_sre :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && (req_cmd == CMD_SRE) |-> debt_q[req_rank] <= 0);
 
   // rank state
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    // a row opened while its REFpb was forced early is not kept from it
+    a_hp_row_kept_fits :
+    assert property (@(posedge clk) disable iff (!rst_n) (row_kept[r] & ~hp_row[r]) == '0);
+
     a_one_power_state :
     assert property (@(posedge clk) disable iff (!rst_n) !(rank_pd[r] && rank_sr[r]));
 
@@ -214,6 +307,14 @@ bind fly_refresh fly_refresh_chk #(
     .rank_pd       (rank_pd),
     .rank_sr       (rank_sr),
     .bank_hp       (refr.bank_hp),
+    .cmd_valid     (refr.cmd_valid),
+    .cmd           (refr.cmd.cmd),
+    .cmd_cs        (refr.cmd.cs),
+    .cmd_bank      (refr.cmd.bank),
+    .switch_wait   (status.switch_wait),
+    .pb_room       (rank_pb_room),
+    .row_early     (rank_row_early),
+    .row_kept      (row_kept),
     .debt          (rank_debt),
     .exit_owed     (rank_exit_owed),
     .ev_overdue    (status.ev_overdue)

@@ -26,9 +26,14 @@ module fly_refresh_rank
     input  logic        [ WINDOW_W-1:0] switch_window,
     input  logic                        switch_wait,
     input  logic        [ WINDOW_W-1:0] refab_window,
+    input  logic        [ WINDOW_W-1:0] pb_window,
+    input  logic        [ WINDOW_W-1:0] row_window,
     input  logic                        interval_end,
     input  logic                        seen_refab,
     input  logic                        seen_refpb,
+    input  logic                        seen_act,
+    input  logic                        seen_pre,
+    input  logic                        seen_preab,
     input  logic        [   BANK_W-1:0] seen_bank,
     input  logic                        seen_pde,
     input  logic                        seen_pdx,
@@ -46,10 +51,13 @@ module fly_refresh_rank
     output logic        [   BANK_W-1:0] cand_bank,
     output logic                        cand_forced,
     output logic                        cand_owed,
+    output logic        [NUM_BANKS-1:0] row_kept,
     output logic                        poll_pending,
     output logic                        switch_ready,
     output logic signed [   DEBT_W-1:0] debt,
     output logic        [  LIMIT_W-1:0] exit_owed,
+    output logic                        pb_room,
+    output logic        [NUM_BANKS-1:0] row_early,
     output logic                        in_pd,
     output logic                        in_sr,
     output logic                        derate,
@@ -67,6 +75,8 @@ module fly_refresh_rank
   localparam logic [LIMIT_W-1:0] EXIT_ONE = LIMIT_W'(1);
   localparam int MULT_W = INTERVAL_W + 3;
   localparam int REACH_MAX = 8;
+  localparam int LEAD_SLACK = 24;
+  localparam int HOLD_SLACK = 4;
 
   logic signed [    DEBT_W-1:0] debt_q;
   logic signed [    DEBT_W-1:0] debt_next;
@@ -182,6 +192,19 @@ module fly_refresh_rank
       early_q <= 1'b0;
     end else begin
       early_q <= timer_expire || (timer_q > (interval_q >> 1));
+    end
+  end
+
+  // room before the next expiry for a forced REFpb to close a row and issue
+  logic pb_room_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pb_room_q <= 1'b0;
+    end else if (timer_expire) begin
+      pb_room_q <= (interval_scaled > INTERVAL_W'(pb_window));
+    end else begin
+      pb_room_q <= (timer_q > INTERVAL_W'(pb_window) + INTERVAL_W'(1));
     end
   end
 
@@ -342,6 +365,45 @@ module fly_refresh_rank
 
   assign switch_ready = !enable || sr_q || (debt_q <= threshold_q);
 
+  // lead to the forcing point
+  // A REFpb of a rank with only busy banks left is forced at the latest at a debt of 8 with no
+  // room left before the next expiry. The lead, the timer plus one interval for each unit of
+  // debt below 8, is short when it does not cover the row window, that room and the time the
+  // early REFpb takes to reach the scheduler, and low when it does not cover the first two.
+  // Two stages.
+  logic [MULT_W:0] lead_q;
+  logic [MULT_W:0] lead_need_q;
+  logic            lead_short_q;
+  logic [MULT_W:0] hold_need_q;
+  logic            lead_low_q;
+
+  always_ff @(posedge clk) begin
+    logic [MULT_W-1:0] ahead;
+    case (DEBT_DEVICE - debt_q)
+      DEBT_W'(1): ahead = times1;
+      DEBT_W'(2): ahead = times2;
+      DEBT_W'(3): ahead = times3_q;
+      DEBT_W'(4): ahead = times4;
+      DEBT_W'(5): ahead = times5_q;
+      DEBT_W'(6): ahead = times6_q;
+      DEBT_W'(7): ahead = times7_q;
+      default: ahead = '0;
+    endcase
+    if (!rst_n) begin
+      lead_q       <= '0;
+      lead_need_q  <= '0;
+      lead_short_q <= 1'b1;
+      hold_need_q  <= '0;
+      lead_low_q   <= 1'b1;
+    end else begin
+      lead_q       <= (debt_q <= DEBT_W'(0)) ? '1 : (MULT_W + 1)'(timer_q) + (MULT_W + 1)'(ahead);
+      lead_need_q  <= (MULT_W + 1)'(row_window) + (MULT_W + 1)'(pb_window) + (MULT_W + 1)'(LEAD_SLACK);
+      lead_short_q <= (lead_q < lead_need_q);
+      hold_need_q  <= (MULT_W + 1)'(row_window) + (MULT_W + 1)'(pb_window) + (MULT_W + 1)'(HOLD_SLACK);
+      lead_low_q   <= (lead_q < hold_need_q);
+    end
+  end
+
   // per-bank round
   always_comb begin
     round_next = round_done_q;
@@ -357,6 +419,54 @@ module fly_refresh_rank
       round_done_q <= '0;
     end else begin
       round_done_q <= round_next;
+    end
+  end
+
+  // rows held for high-priority reads
+  // A row is held when a high-priority read opens it, or when a read starts to count as queued
+  // on a bank whose row is open, as after best-effort hits or an ACT that reached the bus
+  // before the request showed here. A row opened or found at a low lead while the rank forces
+  // the REFpb of its bank early is not held, so that the REFpb closes it at once, beside the
+  // refresh that the other channel makes before its ACT.
+  logic [NUM_BANKS-1:0] hp_row_q;
+  logic [NUM_BANKS-1:0] hp_row_next;
+  logic [NUM_BANKS-1:0] hp_found;
+  logic [NUM_BANKS-1:0] bank_open_q;
+  logic [NUM_BANKS-1:0] bank_hp_q;
+  logic [NUM_BANKS-1:0] seen_bank_onehot;
+  logic [NUM_BANKS-1:0] early_bank;
+
+  assign seen_bank_onehot = NUM_BANKS'(1) << seen_bank;
+  assign hp_found         = bank_hp & ~bank_hp_q & bank_open_q & ~early_bank;
+
+  always_comb begin
+    hp_row_next = (hp_row_q | hp_found) & bank_hp;
+    if (!enable || seen_preab) begin
+      hp_row_next = '0;
+    end else if (seen_pre) begin
+      hp_row_next = hp_row_next & ~seen_bank_onehot;
+    end else if (seen_act && !early_bank[seen_bank]) begin
+      hp_row_next = hp_row_next | (seen_bank_onehot & bank_hp);
+    end else if (seen_act) begin
+      hp_row_next = hp_row_next & ~seen_bank_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hp_row_q    <= '0;
+      bank_open_q <= '0;
+      bank_hp_q   <= '0;
+    end else begin
+      hp_row_q  <= hp_row_next;
+      bank_hp_q <= bank_hp;
+      if (seen_preab) begin
+        bank_open_q <= '0;
+      end else if (seen_pre) begin
+        bank_open_q <= bank_open_q & ~seen_bank_onehot;
+      end else if (seen_act) begin
+        bank_open_q <= bank_open_q | seen_bank_onehot;
+      end
     end
   end
 
@@ -434,6 +544,7 @@ module fly_refresh_rank
   logic [NUM_BANKS-1:0] banks_free;
   logic [NUM_BANKS-1:0] banks_quiet;
   logic [NUM_BANKS-1:0] banks_open;
+  logic [NUM_BANKS-1:0] banks_spare;
   logic [NUM_BANKS-1:0] banks_forced;
   logic [   BANK_W-1:0] bank_free_pick;
   logic [   BANK_W-1:0] bank_forced_pick;
@@ -441,6 +552,9 @@ module fly_refresh_rank
   logic                 refresh_owed;
   logic                 switch_pay;
   logic                 hp_defer;
+  logic                 hp_row_hold;
+  logic                 row_hold_ok;
+  logic                 pb_early;
   logic                 pde_first;
   logic                 forced_pb;
 
@@ -458,7 +572,19 @@ module fly_refresh_rank
                     && ((early_q && (debt_q == debt_limit))
                      || ((refab_hold_q != '0) && (debt_q < DEBT_DEVICE))
                      || ((refab_hold_q != '0) && early_q && (debt_q == DEBT_DEVICE)));
-  assign debt_forced = (debt_owed && (debt_q >= debt_limit) && !hp_defer) || switch_pay;
+  // A forced REFpb that has only banks left whose row a high-priority read has opened
+  // waits for one of them to be free, since closing the row would cost the read tRP,
+  // tRFCpb and tRCD on top of its row cycle. At the device's own limit it waits only
+  // while there is room to issue before the next expiry.
+  assign row_hold_ok = per_bank && !switch_pay
+                    && ((debt_q < DEBT_DEVICE) || (pb_room_q && (debt_q == DEBT_DEVICE)));
+  assign hp_row_hold = row_hold_ok && !(|banks_spare);
+  assign row_kept    = row_hold_ok ? hp_row_q : '0;
+  // With a high-priority request queued and only busy banks left, the REFpb is forced while
+  // the lead is short, so that it goes before the read's ACT rather than closing its row.
+  assign pb_early    = per_bank && (|bank_hp) && !(|banks_free) && lead_short_q;
+  assign debt_forced = (debt_owed && ((debt_q >= debt_limit) || pb_early) && !hp_defer && !hp_row_hold)
+                    || switch_pay;
   assign wake_pd     = rank_pending || debt_forced || poll_due_q || want_sr;
   // a switch waiting in per-bank mode pays up to eight units with one REFab
   assign forced_pb   = per_bank && !(switch_pay && debt_owed);
@@ -468,6 +594,7 @@ module fly_refresh_rank
   assign banks_open  = ~round_done_q;
   assign banks_quiet = banks_open & ~bank_hp;
   assign banks_free  = banks_quiet & ~bank_pending;
+  assign banks_spare = banks_open & ~hp_row_q;
 
   fly_refresh_pick #(
       .WIDTH(NUM_BANKS)
@@ -481,6 +608,8 @@ module fly_refresh_rank
       banks_forced = banks_free;
     end else if (|banks_quiet) begin
       banks_forced = banks_quiet;
+    end else if (|banks_spare) begin
+      banks_forced = banks_spare;
     end else begin
       banks_forced = banks_open;
     end
@@ -492,6 +621,9 @@ module fly_refresh_rank
       .request(banks_forced),
       .index  (bank_forced_pick)
   );
+
+  assign early_bank = (debt_forced && pb_early && lead_low_q && !(|banks_quiet))
+                    ? NUM_BANKS'(1) << bank_forced_pick : '0;
 
   // Per-bank mode refreshes an owed bank that has no queued request even while other
   // banks of the rank are busy, but not beside a high-priority read. Credit waits for
@@ -563,6 +695,8 @@ module fly_refresh_rank
   assign poll_pending = poll_due_q || poll_first_q;
   assign debt       = debt_q;
   assign exit_owed  = exit_owed_q;
+  assign pb_room    = pb_room_q;
+  assign row_early  = early_bank;
   assign in_pd      = pd_q;
   assign in_sr      = sr_q;
   assign derate     = derate_q;

@@ -17,6 +17,7 @@ module fv_refresh_sched
     input  logic [NUM_RANKS-1:0]                  rank_pd,
     input  logic [NUM_RANKS-1:0]                  rank_sr,
     input  logic [NUM_RANKS-1:0]                  rank_enable,
+    input  logic [NUM_RANKS-1:0][NUM_BANKS-1:0]   row_kept,
     input  logic                                  derate,
 
     // what the refresh unit sees
@@ -49,6 +50,7 @@ module fv_refresh_sched
       .in_pd      (rank_pd),
       .in_sr      (rank_sr),
       .rank_enable(rank_enable),
+      .row_kept   (row_kept),
       .req_ack    (refr.req_ack),
       .req_valid  (refr.req_valid),
       .req_cmd    (refr.req_cmd),

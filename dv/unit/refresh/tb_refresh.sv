@@ -1049,6 +1049,137 @@ module tb_refresh;
     banks_hp = '0;
   endtask
 
+  // every bank of rank 0 but bank 3 refreshed since the counts were cleared
+  function automatic bit round_left_bank3();
+    bit left;
+    left = (refpb_count[0][3] == 0);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if ((b != 3) && (refpb_count[0][b] == 0)) left = 1'b0;
+    end
+    return left;
+  endfunction
+
+  // cycles until rank 0 refreshes bank 3, with the highest debt seen on the way
+  task automatic wait_bank3(int limit, output int waited, output int most, output int at_device);
+    int count;
+    count     = refpb_count[0][3];
+    waited    = 0;
+    most      = debt_exact(0);
+    at_device = -1;
+    while ((refpb_count[0][3] == count) && (waited < limit)) begin
+      cycles(1);
+      waited++;
+      if (debt_exact(0) > most) most = debt_exact(0);
+      if ((at_device < 0) && (debt_exact(0) == 8)) at_device = waited;
+    end
+  endtask
+
+  // a forced REFpb keeps away from a row opened for a high-priority read while the debt is
+  // below 8, or 8 with room to issue before the next expiry, and takes the bank before the
+  // read's ACT
+  task automatic test_hp_row_pb();
+    int waited;
+    int most;
+    int at_device;
+    int interval;
+    int room;
+    $display("-- forced per-bank refresh beside a row opened for a high-priority read");
+    reset_dut();
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    cfg_if.cfg.postpone_max = 4'd2;
+    interval = 64;
+    room = interval - 32 - 1;
+    cfg_if.tim.refi_pb = 16'(interval);
+    banks_busy[0] = '1;
+    banks_hp[0][3] = 1'b1;
+    start_traffic();
+    wait_bank3(interval * 16, waited, most, at_device);
+    check(refpb_count[0][3] == 1, "bank of a read that has not opened its row refreshed last in the round");
+    check(most <= 2, "no wait before the read's ACT");
+
+    inject(CMD_ACT, 0, 3);
+    clear_counts();
+    wait_bank3(interval * 24, waited, most, at_device);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (b != 3) check(refpb_count[0][b] == 1, $sformatf("bank %0d refreshed in the round", b));
+    end
+    check(most == 8, $sformatf("opened row kept until the debt reaches 8 (reached %0d)", most));
+    check_range(waited - at_device, room - 2, room + 4, "at 8 the wait ends when the REFpb has just room before the expiry");
+
+    // the read leaves while the refresh waits
+    clear_counts();
+    waited = 0;
+    while (!(round_left_bank3() && (debt_exact(0) >= 4)) && (waited < interval * 24)) begin
+      cycles(1);
+      waited++;
+    end
+    check(round_left_bank3(), "bank 3 left alone in the round");
+    banks_hp[0][3] = 1'b0;
+    wait_bank3(interval * 4, waited, most, at_device);
+    check_range(waited, 0, 4, "REFpb goes at once when the read has left");
+
+    // a precharge ends the hold
+    banks_hp[0][3] = 1'b1;
+    inject(CMD_ACT, 0, 3);
+    clear_counts();
+    waited = 0;
+    while (!(round_left_bank3() && (debt_exact(0) >= 4)) && (waited < interval * 24)) begin
+      cycles(1);
+      waited++;
+    end
+    check(round_left_bank3(), "bank 3 left alone in the round");
+    inject(CMD_PRE, 0, 3);
+    wait_bank3(interval * 4, waited, most, at_device);
+    check_range(waited, 0, 4, "REFpb goes at once when the row is closed");
+
+    // a held REFpb whose bank the read opens first is dropped
+    clear_counts();
+    waited = 0;
+    while (!round_left_bank3() && (waited < interval * 24)) begin
+      cycles(1);
+      waited++;
+    end
+    hold_ack = 1'b1;
+    waited   = 0;
+    while (!(ref_if.req_valid && ref_if.req_forced && (ref_if.req_cmd == CMD_REFPB) && (ref_if.req_bank == 3))
+           && (waited < interval * 4)) begin
+      cycles(1);
+      waited++;
+    end
+    check(ref_if.req_valid && (ref_if.req_bank == 3), "forced REFpb of the read's bank held before its ACT");
+    inject(CMD_ACT, 0, 3);
+    cycles(3);
+    check(!(ref_if.req_valid && (ref_if.req_cmd == CMD_REFPB) && (ref_if.req_bank == 3)),
+          "held REFpb dropped after the read's ACT");
+    hold_ack = 1'b0;
+    banks_hp = '0;
+
+    // at the reset limit a rank with a high-priority request and no free bank is forced k
+    // intervals before 8, the least k whose intervals and the room at 8 reach the row window
+    // of 320 cycles here, and without the request at the limit
+    check_forcing_point(192, 1'b1, 7);
+    check_forcing_point(64, 1'b1, 3);
+    check_forcing_point(64, 1'b0, 8);
+  endtask
+
+  task automatic check_forcing_point(int interval, bit with_hp, int expected);
+    int most;
+    reset_dut();
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    cfg_if.tim.refi_pb = 16'(interval);
+    banks_busy[0] = '1;
+    banks_hp[0][5] = with_hp;
+    start_traffic();
+    most = 0;
+    for (int n = 0; n < interval * 24; n++) begin
+      cycles(1);
+      if (debt_exact(0) > most) most = debt_exact(0);
+    end
+    check(most == expected, $sformatf("busy rank with an interval of %0d and %s refreshed from a debt of %0d (reached %0d)",
+                                      interval, with_hp ? "a high-priority request" : "none", expected, most));
+    check(overdue_count == 0, "no overdue at the reset limit");
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -1081,6 +1212,7 @@ module tb_refresh;
       "refresh_poll_yield_pb": test_poll_yield(1'b1);
       "refresh_hp_defer": test_hp_defer();
       "refresh_hp_excess": test_hp_excess();
+      "refresh_hp_row_pb": test_hp_row_pb();
       "refresh_all": begin
         test_idle_all_bank();
         test_postpone();
@@ -1104,6 +1236,7 @@ module tb_refresh;
         test_rank_off(1'b1);
         test_hp_defer();
         test_hp_excess();
+        test_hp_row_pb();
       end
       default: begin
         $error("unknown test %s", test);
