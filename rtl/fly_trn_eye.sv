@@ -431,11 +431,16 @@ module fly_trn_eye
     .code            (code)
   );
 
-  // status at done
+  // status at done, of the whole step
   logic [NUM_CH-1:0][LANES-1:0] lane_err;
+  logic [NUM_CH-1:0][LANES-1:0] kept_err;
+  logic [NUM_CH-1:0][LANES-1:0] step_err;
   logic                         finish;
+  logic                         report;
 
-  assign finish = (state == S_WRITE) && write_empty && !again && !eye.start;
+  assign finish   = (state == S_WRITE) && write_empty && !again && !eye.start;
+  assign report   = finish && !keep;
+  assign step_err = lane_err | kept_err;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -450,6 +455,30 @@ module fly_trn_eye
     end
   end
 
+  // a kept sweep's failed lanes wait for the step's end, like its results, and a cut drops them
+  always_ff @(posedge clk) begin
+    if (!rst_n || cut || (eye.start && !eye.add_kept)) begin
+      kept_err <= '0;
+    end else if (load && keep) begin
+      kept_err <= lane_err;
+    end
+  end
+
+  // results for the runner, at the end of every sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eye.vref_best <= '0;
+      eye.result    <= '0;
+      eye.result_ok <= '0;
+    end else if (finish) begin
+      eye.vref_best <= vref_out;
+      for (int c = 0; c < NUM_CH; c++) begin
+        eye.result[c]    <= res_code[c][0];
+        eye.result_ok[c] <= (mode == MODE_EYE) && bit_en[c][0] && res_ok[c][0];
+      end
+    end
+  end
+
   // an edge step leaves the width and vref of the last eye step in place
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -457,20 +486,12 @@ module fly_trn_eye
       stat.eye_err_lane <= '0;
       stat.eye_width    <= '0;
       stat.eye_vref     <= '0;
-      eye.vref_best     <= '0;
-      eye.result        <= '0;
-      eye.result_ok     <= '0;
     end else begin
       stat.eye_err <= '0;
-      if (finish) begin
-        stat.eye_err[ERR_EYE]  <= (mode == MODE_EYE) && (lane_err != '0);
-        stat.eye_err[ERR_EDGE] <= (mode == MODE_EDGE) && (lane_err != '0);
-        stat.eye_err_lane      <= lane_err;
-        eye.vref_best          <= vref_out;
-        for (int c = 0; c < NUM_CH; c++) begin
-          eye.result[c]    <= res_code[c][0];
-          eye.result_ok[c] <= (mode == MODE_EYE) && bit_en[c][0] && res_ok[c][0];
-        end
+      if (report) begin
+        stat.eye_err[ERR_EYE]  <= (mode == MODE_EYE) && (step_err != '0);
+        stat.eye_err[ERR_EDGE] <= (mode == MODE_EDGE) && (step_err != '0);
+        stat.eye_err_lane      <= step_err;
         if (mode == MODE_EYE) begin
           stat.eye_vref <= vref_out;
           for (int c = 0; c < NUM_CH; c++) begin

@@ -36,6 +36,12 @@ module fly_trn_eye_chk
   input logic                                      widen_lo,
   input logic                                      widen_hi,
 
+  // status
+  input logic [NUM_ERR-1:0]                        stat_err,
+  input logic [ NUM_CH-1:0][ LANES-1:0]            stat_lane,
+  input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] stat_width,
+  input logic [ NUM_CH-1:0][ LANES-1:0][CODE_W-1:0] stat_vref,
+
   // code writes
   input logic                   code_valid,
   input logic                   code_ready,
@@ -141,6 +147,10 @@ module fly_trn_eye_chk
   assert property (code_valid && (code_field != field) && (code_field != vref_field)
       && (code_field != F_RD_DQS) && (code_field != F_RD_MOVE) |-> add_kept && kept);
 
+  // a kept sweep reports with the sweep that adds it
+  a_keep_quiet :
+  assert property (busy && keep |-> (stat_err == '0) && $stable({stat_lane, stat_width, stat_vref}));
+
   // re-centring writes one read move per lane, and a sweep to be repeated wider writes nothing
   a_recenter_write :
   assert property (code_valid && recenter |-> (code_field == F_RD_MOVE)
@@ -200,6 +210,10 @@ bind fly_trn_eye fly_trn_eye_chk u_chk (
   .result_ok  (eye.result_ok),
   .widen_lo   (eye.widen_lo),
   .widen_hi   (eye.widen_hi),
+  .stat_err   (stat.eye_err),
+  .stat_lane  (stat.eye_err_lane),
+  .stat_width (stat.eye_width),
+  .stat_vref  (stat.eye_vref),
   .code_valid (code.valid),
   .code_ready (code.ready),
   .code_sp    (code.sp),

@@ -229,6 +229,7 @@ module trn_tb_test;
   `include "trn_tb_tests.svh"
   `include "trn_tb_drift.svh"
   `include "trn_tb_races.svh"
+  `include "trn_tb_cut_status.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup";

@@ -1940,6 +1940,7 @@
       "idle_dqsck": test_idle_dqsck();
       "write_gap": test_write_gap();
       "sr_step": test_sr_step();
+      "sr_step_narrow": test_sr_step();
       "reset_reads": test_reset_reads();
       "reset_sr": test_reset_sr();
       "clamp": test_clamp();
@@ -1952,6 +1953,10 @@
       "osc_switch_far": test_osc_switch(800, 0, 12);
       "cbt_cut": test_cbt_cut();
       "result_cut": test_result_cut();
+      "cut_status_abort": test_cut_status(0);
+      "cut_status_deadline": test_cut_status(1);
+      "cut_status_withdraw": test_cut_status(2);
+      "cut_status_whole": test_cut_status_whole();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask

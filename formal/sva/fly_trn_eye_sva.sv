@@ -211,6 +211,7 @@ module fly_trn_eye_sva
   logic [NUM_CH-1:0][CODE_W-1:0]  kept_value;
   logic [NUM_CH-1:0]              kept_vref_write;
   logic [NUM_CH-1:0][CODE_W-1:0]  kept_vref_value;
+  logic [NUM_CH-1:0][ LANES-1:0]  kept_err_lane;
   field_e                         kept_field;
   field_e                         kept_vref_field;
   logic [NUM_CH-1:0]              seen_kept;
@@ -223,10 +224,12 @@ module fly_trn_eye_sva
       kept_known      <= 1'b1;
       kept_write      <= '0;
       kept_vref_write <= '0;
+      kept_err_lane   <= '0;
       kept_field      <= F_NONE;
       kept_vref_field <= F_NONE;
     end else if (done && keep) begin
       kept_known      <= checking;
+      kept_err_lane   <= err_lane;
       kept_field      <= field;
       kept_vref_field <= vref_field;
       for (int c = 0; c < NUM_CH; c++) begin
@@ -288,32 +291,50 @@ module fly_trn_eye_sva
     end
   end
 
-  // width and vref of the last eye step, which an edge step leaves in place
+  // width and vref of the last eye step, which an edge step or a kept sweep leaves in place
   logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] held_width;
   logic [NUM_CH-1:0][LANES-1:0][CODE_W-1:0] held_vref;
   logic                                     held_known;
+  logic [NUM_CH-1:0][LANES-1:0]             start_err_lane;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_width <= '0;
       held_vref  <= '0;
       held_known <= 1'b1;
-    end else if (done && (mode == MODE_EYE) && !(checking && again)) begin
+    end else if (done && (mode == MODE_EYE) && !keep && !(checking && again)) begin
       held_width <= width_shown;
       held_vref  <= vref_shown;
       held_known <= checking;
     end
   end
 
-  logic [NUM_ERR-1:0] err_expected;
-  logic               shown_ok;
-  logic               result_match;
+  always_ff @(posedge clk) begin
+    if (start) start_err_lane <= eye_err_lane;
+  end
+
+  // a kept sweep reports nothing, and the sweep that adds it reports both
+  logic [NUM_ERR-1:0]           err_expected;
+  logic [NUM_CH-1:0][LANES-1:0] lane_expected;
+  logic                         err_known;
+  logic                         shown_ok;
+  logic                         result_match;
 
   always_comb begin
-    err_expected           = '0;
-    err_expected[ERR_EYE]  = err_eye;
-    err_expected[ERR_EDGE] = err_edge;
-    if ((mode == MODE_EYE) && !again) begin
+    err_expected  = '0;
+    lane_expected = err_lane;
+    err_known     = 1'b1;
+    if (keep) begin
+      lane_expected = start_err_lane;
+    end else if (add_kept) begin
+      lane_expected         = err_lane | kept_err_lane;
+      err_known             = kept_known;
+      err_expected[ERR_EYE] = err_eye || (kept_err_lane != '0);
+    end else begin
+      err_expected[ERR_EYE]  = err_eye;
+      err_expected[ERR_EDGE] = err_edge;
+    end
+    if ((mode == MODE_EYE) && !keep && !again) begin
       shown_ok = (eye_width == width_shown) && (eye_vref == vref_shown);
     end else begin
       shown_ok = !held_known || ((eye_width == held_width) && (eye_vref == held_vref));
@@ -330,9 +351,13 @@ module fly_trn_eye_sva
     if (add_kept && kept_known) begin
       status_ok &= (seen_kept == kept_write) && (seen_kept_vref == kept_vref_write);
     end
-    status_ok &= (eye_err == err_expected) && (widen_lo == ref_widen_lo) && (widen_hi == ref_widen_hi);
+    status_ok &= (widen_lo == ref_widen_lo) && (widen_hi == ref_widen_hi);
+    if (err_known) begin
+      status_ok &= eye_err == err_expected;
+    end
     if (!again) begin
-      status_ok &= (eye_err_lane == err_lane) && shown_ok && (vref_best == vref_shown) && result_match;
+      status_ok &= (!err_known || (eye_err_lane == lane_expected)) && shown_ok
+          && (vref_best == vref_shown) && result_match;
     end else begin
       status_ok &= shown_ok;
     end

@@ -86,6 +86,7 @@ module tb_trn_eye;
   // results and writes as seen at the ports
   write_t                                       got            [     $];
   write_t                                       kept           [     $];
+  logic   [ NUM_CH-1:0][ LANES-1:0]             kept_err_lane;
   int                                           done_count;
   int                                           stray_writes;
   logic   [NUM_ERR-1:0]                         done_err;
@@ -186,7 +187,10 @@ module tb_trn_eye;
   // start and points at random spacing of two or more cycles, with junk pass vectors on channels
   // outside the step
   task automatic drive_points(input setup_t s, input point_t pts[$], input int stop_after);
-    if (!s.add_kept) kept.delete();
+    if (!s.add_kept) begin
+      kept.delete();
+      kept_err_lane = '0;
+    end
     apply_setup(s);
     @(posedge clk);
     u_eye_if.start <= 1'b1;
@@ -240,6 +244,18 @@ module tb_trn_eye;
       exp.writes.delete();
     end
 
+    // and its status, which shows only at the end of the sweep that adds it
+    if (s.add_kept) begin
+      exp.err_lane = exp.err_lane | kept_err_lane;
+      exp.err_eye  = exp.err_eye || (kept_err_lane != '0);
+    end
+    kept_err_lane = '0;
+    if (s.keep) begin
+      kept_err_lane = exp.err_lane;
+      exp.err_lane  = last_err_lane;
+      exp.err_eye   = 1'b0;
+    end
+
     // writes in any order, each once
     foreach (got[g]) begin
       int hit;
@@ -283,10 +299,10 @@ module tb_trn_eye;
     end
     if (done_err & ~((NUM_ERR'(1) << ERR_EYE) | (NUM_ERR'(1) << ERR_EDGE)))
       fail("other error bits");
-    // an edge step leaves the width and vref of the last eye step
+    // an edge step or a kept sweep leaves the width and vref of the last eye step
     for (int c = 0; c < NUM_CH; c++) begin
       for (int l = 0; l < LANES; l++) begin
-        if (s.mode == MODE_EDGE) begin
+        if ((s.mode == MODE_EDGE) || s.keep) begin
           exp.width[c][l] = held_width[c][l];
         end else begin
           held_width[c][l] = exp.width[c][l];
@@ -370,6 +386,7 @@ module tb_trn_eye;
     last_vref_best = '0;
     last_result    = '0;
     last_result_ok = '0;
+    kept_err_lane  = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "trn_eye_random";
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

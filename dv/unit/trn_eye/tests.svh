@@ -166,6 +166,7 @@ task automatic test_keep();
   setup_t ca;
   setup_t cs;
   setup_t other;
+  point_t bad_pts[$];
   int     dones;
   for (int v = 0; v < 3; v++) begin
     int base;
@@ -211,6 +212,7 @@ task automatic test_keep();
     u_eye_if.abort <= 1'b0;
     if (round == 0) begin
       kept.delete();
+      kept_err_lane = '0;
       got.delete();
       repeat (100) @(posedge clk);
       if (got.size() != 0) fail($sformatf("%0d writes after abort", got.size()));
@@ -227,6 +229,29 @@ task automatic test_keep();
   run_step(ca, ca_pts);
   other = eye_setup(F_WR_DQ, F_NONE, 1, 3);
   run_step(other, cs_pts);
+  run_step(cs, cs_pts);
+
+  // a ca bit with no eye is reported with the cs sweep, and not at all when the cs sweep is cut
+  bad_pts = ca_pts;
+  foreach (bad_pts[j]) bad_pts[j].pass[1][0] = 1'b0;
+  run_step(ca, bad_pts);
+  run_step(cs, cs_pts);
+  run_step(ca, ca_pts);
+  run_step(cs, cs_pts);
+  run_step(ca, bad_pts);
+  dones = done_count;
+  drive_points(cs, cs_pts, 20);
+  u_eye_if.abort <= 1'b1;
+  @(posedge clk);
+  u_eye_if.abort <= 1'b0;
+  kept.delete();
+  kept_err_lane = '0;
+  repeat (20) @(posedge clk);
+  if (done_count != dones) fail("done after abort");
+  if (u_stat_if.eye_err_lane !== last_err_lane || u_stat_if.eye_width !== last_width
+      || u_stat_if.eye_vref !== last_vref) begin
+    fail("status changed by a step cut in its cs sweep");
+  end
   run_step(cs, cs_pts);
 endtask
 
