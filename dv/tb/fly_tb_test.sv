@@ -378,6 +378,8 @@ module fly_tb_test
   `include "fly_tb_tests_review.svh"
   `include "fly_tb_tests_cover.svh"
   `include "fly_tb_tests_corner.svh"
+  `include "fly_tb_tests_marks.svh"
+  `include "fly_tb_tests_bound.svh"
 
   // main
 

@@ -117,13 +117,22 @@ task automatic hp_long_read_bank(input string name, input int hit_pct);
       end
     join_none
   end
+  regress_cmd_log_on = 1;
   repeat (600) @(posedge clk);
   worst = 0;
   for (int n = 0; n < 40; n++) begin
-    hp_read(1, target, 127, 12 + n % 4, one);
-    if (one > unloaded + hp_slack()) $display("%0d: high-priority read %0d took %0d cycles", cycle, n, one);
+    fly_tb_txn t;
+    t = make(1, 0, target, 127, 4, BURST_INCR, 12 + n % 4, 15);
+    send(t);
+    wait_txn(t);
+    one = t.done ? t.done_cycle - t.accept_cycle : 100000;
+    if (one > unloaded + hp_slack()) begin
+      $display("%0d: high-priority read %0d accepted at %0d took %0d cycles, commands%s", cycle, n, t.accept_cycle,
+               one, marks_bank3_commands(t));
+    end
     if (one > worst) worst = one;
   end
+  regress_cmd_log_on = 0;
   background_stop();
   figure(name, worst, unloaded + hp_slack());
 endtask

@@ -8,9 +8,12 @@ module fly_sched_hp_sva
   input timing_t                    tim,
   // verilator lint_on UNUSEDSIGNAL
   input logic                       derate,
+  input logic                       per_bank,
   input logic                       traffic_en,
   input logic                       quiesce_req,
   input logic                       ref_forced,
+  input logic                       ref_ack,
+  input cmd_e                       ref_cmd,
   input logic                       escape,
   input logic [RDQ_DEPTH-1:0]       rd_valid,
   input rdq_entry_t [RDQ_DEPTH-1:0] rd_entry,
@@ -75,6 +78,38 @@ module fly_sched_hp_sva
 
   assign calm = traffic_en && !quiesce_req && !ref_forced;
 
+  // REFab of a waiting switch
+  // In per-bank mode the refresh unit issues a REFab only while a switch waits, and a read that
+  // meets it counts as meeting the switch. The forced request ends at the acknowledge, so the
+  // read is also left out while the REFab runs. A script's REFab is not left out.
+  logic                            refab_ack_q;
+  logic [NUM_RANKS-1:0]            refab_now;
+  logic [NUM_RANKS-1:0]            switch_refab;
+  logic [NUM_RANKS-1:0][CNT_W-1:0] refab_left_q;
+
+  always_ff @(posedge clk) begin
+    refab_ack_q <= rst_n && ref_ack && (ref_cmd == CMD_REFAB);
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      refab_now[r]    = refab_ack_q && phy_cmd_valid && (phy_cmd.cmd == CMD_REFAB) && phy_cmd.cs[r];
+      switch_refab[r] = per_bank && (refab_now[r] || (refab_left_q[r] != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!rst_n) begin
+        refab_left_q[r] <= '0;
+      end else if (refab_now[r]) begin
+        refab_left_q[r] <= (tim.rfc_ab > '0) ? CNT_W'(tim.rfc_ab) - CNT_W'(1) : '0;
+      end else if (refab_left_q[r] != '0) begin
+        refab_left_q[r] <= refab_left_q[r] - CNT_W'(1);
+      end
+    end
+  end
+
   logic [RDQ_DEPTH-1:0][CNT_W-1:0] wait_q;
   logic [RDQ_DEPTH-1:0]            lost_q;
   logic [RDQ_DEPTH-1:0]            row_phase_q;
@@ -113,7 +148,8 @@ module fly_sched_hp_sva
         row_phase_q[i] <= 1'b1;
         part_ok_q[i]   <= 1'b1;
         cas_wait_q[i]  <= '0;
-      end else if (!alone || !calm || rd_entry[i].blocked || lost_q[i]) begin
+      end else if (!alone || !calm || switch_refab[rd_entry[i].addr.rank] || rd_entry[i].blocked
+                   || lost_q[i]) begin
         wait_q[i]      <= '0;
         lost_q[i]      <= 1'b1;
         row_phase_q[i] <= 1'b1;
