@@ -17,10 +17,17 @@ vflags=(--cc --exe --main --timing --assert --coverage-line --coverage-user -O1 
 big_cpp=$((10 * 1024 * 1024))
 
 # rows as in make test: name seed filelist top [plusargs]
+# a +SIZES=pnr row (name@pnr) is listed as not run. make test runs it on a reduced-size copy of the rtl, whose
+# points are not those of the shipped rtl, and it would need a second tb_top build as long as the first
 rows="$build/rows.txt"
+reduced="$build/reduced.txt"
 : > "$rows"
+: > "$reduced"
 grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed args; do
-  echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows"
+  case " ${args:-} " in
+    *" +SIZES=pnr "*) echo "$name@pnr $seed" >> "$reduced" ;;
+    *) echo "$name $seed dv/tb/tb.f tb_top ${args:-}" >> "$rows" ;;
+  esac
 done
 grep -v '^\s*#' dv/unit/list.txt | grep -v '^\s*$' | while read -r name flist top seed args; do
   echo "$name $seed $flist $top ${args:-}" >> "$rows"
@@ -29,6 +36,13 @@ sed -i 's/[[:space:]]*$//' "$rows"
 # the long rows start first, so that they do not set the end of the run
 { grep -E '^(bandwidth_stream|regress) ' "$rows"; grep -vE '^(bandwidth_stream|regress) ' "$rows"; } > "$rows.order"
 mv "$rows.order" "$rows"
+
+# every row writes its own log and data file, named by test and seed
+same=$(awk '{print $1 "_" $2}' "$rows" | sort | uniq -d)
+if [ -n "$same" ]; then
+  echo "coverage: more than one row of the same test and seed:" $same
+  exit 1
+fi
 
 # a bench whose file list holds no shipped module besides the package adds nothing to the figures
 holds_rtl() {
@@ -143,12 +157,18 @@ for pid in "${pids[@]}"; do
 done
 [ $build_failed -eq 0 ] || exit 1
 
+# a known-issue line names a test and, when its second word is a number, one seed of it
 known=dv/tests/known_issues.txt
+listed() {
+  [ -f "$known" ] && { grep -qE "^$1 $2( |\$)" "$known" \
+    || grep -E "^$1( |\$)" "$known" | grep -qvE "^$1 [0-9]+( |\$)"; }
+}
+
 failed=0
 known_dat=()
 while read -r verdict name seed _; do
   [ "$verdict" = FAIL ] || continue
-  if [ -f "$known" ] && grep -q "^$name\b" "$known"; then
+  if listed "$name" "$seed"; then
     echo "known issue, not counted: $name $seed"
     [ -e "$build/failed/${name}_${seed}.dat" ] && known_dat+=("$build/failed/${name}_${seed}.dat")
   else
@@ -159,7 +179,11 @@ done < "$results"
 while read -r top; do
   echo "no shipped rtl, not run: $top"
 done < "$skipped"
-echo "rows: $(grep -c '^PASS' "$results") counted, $(grep -c '^FAIL' "$results") failed, $(grep -c '^SKIP' "$results") not run"
+while read -r name seed; do
+  echo "reduced sizes, not run: $name $seed"
+done < "$reduced"
+not_run=$(($(grep -c '^SKIP' "$results") + $(wc -l < "$reduced")))
+echo "rows: $(grep -c '^PASS' "$results") counted, $(grep -c '^FAIL' "$results") failed, $not_run not run"
 
 # merge, annotate and report
 ls "$build"/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }
