@@ -140,7 +140,7 @@ The pick stage also masks candidates by these rules:
   stream could otherwise hold the MRR back until the stream ends.
 * An unforced refresh-unit request waits while a high-priority request is queued on its rank.
 * A best-effort ACT or PRE waits while its bank is marked for a high-priority burst, over-age entries
-  included, even during an age escape.
+  included, even during an age escape. Only a burst that waits on no best-effort request marks its banks.
 
 A high-priority burst of several chunks reaches a channel queue in groups, as its reorder slots free, so for
 some cycles none of its entries may be queued. Each channel queue therefore marks, per port, every bank that a
@@ -149,8 +149,33 @@ chunk enters this queue, or while that chunk waits in the chunk register for the
 earlier chunk has then entered. The chunk register carries a flag for the last chunk of a burst. The rule
 masks hold the marks one cycle longer, because they show the last chunk's entry a cycle after the queue clears
 them. A marked bank also counts as a bank with a queued high-priority request for the refresh unit, the
-unforced refresh rule and the idle close. Note that a master holding ``rready`` low under a high-priority burst
-keeps its marks, so best-effort ACTs and PREs to those banks wait until R moves again.
+unforced refresh rule and the idle close.
+
+Marks may hold best-effort requests only while the burst can move on its own, so a burst that could wait for
+them sets none. Such a burst waits either for R, or for reorder slots that older reads of its port hold while
+their data waits for R. The front end therefore gives each read a mark flag at its AR handshake, and a
+high-priority read gets it unless its port holds an older read without it that has the same ID or is high
+priority. Best-effort reads have no flag. The ID term breaks the wait by per-ID order on R. The class term
+covers an older high-priority read without marks, which can hold every high-priority slot of a channel while
+its data waits by ID order for a best-effort read that the new burst's marks hold. With both terms a marked
+burst waits only for slots of best-effort reads, which cannot take those kept for the class, of older marked
+reads, whose data waits on nothing best effort, and of its own chunks. The AR table keeps, per ID and for the
+high-priority class, whether a read without the flag is held, registered from the table's next state, so the
+AR decision reads only a flop selected by ``arid``, as the split order does.
+
+A master that holds ``rready`` low stops its own bursts, so an R stall (``rvalid`` high, ``rready`` low, in a
+register fed straight from the port) withdraws the marks of every read that the port holds. The table keeps a
+stalled bit beside each mark flag, and the summaries read the flag alone, because a stalled burst waits only
+on its master. Each lane keeps the flag, less any stall, for the burst it splits and for the chunk in its
+register, and drives the port's hold level from the burst that is current for the queues. The queues clear the port's marks while the hold is low and set none, so
+marks go two cycles after the stall, and the burst sets none for the rest of its chunks. A best-effort entry
+that a high-priority entry waits on is promoted a cycle after the dependency is seen, which exempts it from
+the marks.
+
+Marks are not released for age. A steady stream of high-priority bursts on one bank therefore holds
+best-effort ACTs and PREs to that bank, over-age ones included, until the stream leaves a gap, and writes so
+held can fill the write queue and hold the writes of every port. Letting an over-age entry take a marked bank
+would cost the burst a second row cycle, which the latency bound does not allow.
 
 The rule masks are registered from the eligibility stage, so they show an entry's needs two cycles after the
 queue does. The pick stage covers that window for a high-priority entry with the rules below, in which
@@ -212,8 +237,8 @@ their counts are in cycles of the old clock. The debt is held as a 6-bit signed 
 registers show it saturated to four bits. A separate count per rank holds the units owed by a self-refresh
 exit. Refreshes pay those first, and the debt less those units saturates at 15 and decides REF_OVERDUE. Per-bank mode keeps one bit per bank for the current round. The
 bank of an unforced REFpb is the lowest bank not yet refreshed that has no queued request and no
-high-priority request, and a forced REFpb falls back to a bank without a high-priority request and then to any
-bank of the round.
+high-priority request. A forced REFpb falls back to a bank without a high-priority request, then to a bank
+without a held row, and then to any bank of the round.
 
 Each rank offers one candidate in a fixed order: self-refresh or power-down exit, the forced poll after a
 self-refresh exit, a forced refresh, a late poll, an owed refresh that can go now, a due poll, self-refresh
@@ -229,8 +254,44 @@ command in the cycle after the write.
 In all-bank mode a refresh that is forced only because the debt equals the postpone limit waits in the first
 half of the refresh interval while a high-priority request is queued on its rank. It is forced again at the
 middle of the interval, which leaves half an interval for it to issue before the next expiry would take the
-debt past the limit. A switch wait forces the refresh at once, and per-bank mode keeps a forced REFpb away from
-high-priority banks instead.
+debt past the limit. A switch wait forces the refresh at once.
+
+In per-bank mode each rank keeps one bit per bank for a held row, and one per bank for an open row, both from
+the command broadcast. An ACT sets the held bit while the bank has a high-priority request, and so does the
+rise of the request on an open bank, which covers a row opened by best-effort hits and an ACT that reached the
+bus a cycle before the request showed. Neither sets it while the rank forces that bank's REFpb early at a low
+lead. A PRE or PREab of the bank, or the end of the request, clears it. When every bank left in the round has
+its bit set, a forced REFpb waits while the debt is below 8, or is 8 with more cycles left before the next
+expiry than a forced REFpb needs to close a row and issue. That time is registered per channel in two stages
+from the active timing bank. The first half of the interval, as the REFab window uses it, would leave too
+little at the shortest scaled per-bank intervals. Closing a held row would cost the read tRP, tRFCpb and tRCD
+on top of the row cycle it has already paid, which the bound does not allow. A REFpb picked in the few cycles
+before the ACT reached the refresh unit is still held by the arbiter, so the arbiter drops a held REFpb whose
+bank's bit rises while the wait applies, and the rank then offers another bank or nothing.
+
+A 4 KB read can keep its row for longer than a scaled per-bank interval, so a rank with a high-priority
+request and no free bank left in the round forces its REFpb early while its lead is short. The lead is the
+timer plus one multiple of the interval for each unit of debt below 8. It is registered in two stages, the
+multiple chosen by the debt from those that the switch threshold already keeps, and compared with the row
+window (320 + ``rc`` + ``rfc_pb``, for 256 beats, tRC, tRFCpb and 64 cycles of overhead), the time a forced
+REFpb needs to close a row and issue, and 24 cycles for the stages and the path to the scheduler. A read that
+arrives at a long lead is held for at least the row window. The lead is low when it is short by more than 20
+cycles, so that an ACT that meets the start of the early forcing, before the REFpb has reached the scheduler,
+still has the row window ahead and is held.
+
+The early REFpb reaches the scheduler about four cycles after the read's first chunk enters its queue, and a
+read whose bank is precharged can issue its ACT in three. Such a row, opened at a low lead, is not held, so
+the early REFpb closes it after tRAS and the read pays tRAS, tRP and tRFCpb, as much as a refresh before its
+ACT would cost. Both channels see the chunks of a 2 KB read within a cycle and have the same timers, so the
+other channel then usually refreshes the bank before its own ACT, and the two refreshes overlap. A hold would
+instead close the row when the room at a debt of 8 runs out, often after the read's chunks on that channel had
+waited for the other channel through the in-order R path, and the read would pay two per-bank refreshes in
+series.
+
+Without a high-priority request a busy rank still postpones to the limit, so a switch can still meet the
+highest debt that load builds. An idle rank and a rank in power-down have free banks, so power-down still
+ends at the postpone limit. The lead, the bits and the room come from registers, so the path from the
+scheduler's bank lookups to the request grows only by one step of the bank choice.
 
 Each rank also counts down a hold window from every REFab, of tRFCab + tRC + 16 cycles, registered once per
 channel from the active timing bank. While the window runs, any forced refresh of the rank waits as long as a

@@ -122,6 +122,90 @@ B9    Script RD, WR, MWR and two-rank MRR words had no test of     low      Test
       the fault they raise.
 ===== ============================================================ ======== ============================================================ ========================================
 
+High-priority marks and forced per-bank refresh
+-----------------------------------------------
+
+The rules that decide which high-priority reads keep the banks they have entered, and the wait of a forced
+REFpb for a row that a high-priority read has opened, were reviewed in the same way. The cases included reads
+that meet on one bank or ID, full slots and queues, streams of bursts, R stalls, promoted writes, MR4 rates,
+refresh debt at its limit, switches, both refresh modes and ranks, and resets. M1 and M2 were shown by runs of
+the testbench. No fault of the refresh rule could be shown.
+
+===== ============================================================ ======== ============================================================ ========================================
+Case  Failing case                                                 Severity Fix                                                          Covered by
+===== ============================================================ ======== ============================================================ ========================================
+M1    A high-priority read with an ID of its own marks its bank on high     A high-priority read is given no marks while its port holds  ``hp_marks_slot_cycle`` (this input), and
+      one channel with its first chunk, then waits for a reorder            an older read without them that has its ID or is high        for the ID term
+      slot on the other channel. There ten best-effort reads and a          priority.                                                    ``hp_same_id_older``,
+      high-priority read without marks, all of one ID, hold every                                                                        ``hp_same_id_slots``,
+      slot while their data waits by ID order for a best-effort                                                                          ``hp_same_id_random``
+      read that the mark holds.
+M2    High-priority 2 KB reads of one bank that follow one another medium   Not mended. Letting an over-age entry pass a mark costs the  ``hp_stream_age_cap``, a known issue
+      keep it marked with hardly a gap, and marks hold over-age             burst a row cycle, and under a best-effort load that never
+      entries and start no escape. A best-effort read of another            stops the bound has already spent its row cycle on the
+      row waited 3,070 cycles with AGE_CAP at 256, and writes to            burst's first conflict.
+      the bank filled the write queue and held the writes of the
+      other ports to other banks as long.
+M3    A high-priority read that waits by ID order behind a         low      None. The interface specification excludes a read that keeps ``hp_id_blocked``, whose one-chunk reads
+      best-effort read, as in S6, now takes the marks, and with             no banks from the bound.                                     are not affected
+      them the bound, from every later high-priority read of its
+      port while it is held, also from reads with IDs of their
+      own.
+===== ============================================================ ======== ============================================================ ========================================
+
+Per-bank refresh of reads on both channels
+------------------------------------------
+
+Random runs of ``hp_2k_rows_refresh`` still missed the bound in about one run in ten with the rule of the
+previous section. The per-bank rule, the marks and the changes made to them were reviewed again by working
+cases through the RTL of the refresh unit, the command queues and the scheduler: two channels out of step, a
+debt of 8 and the room before the next expiry, the MR4 rates x0.5 and x0.25, refresh raised by a waiting
+switch, two ranks, reads longer than 2 KB, and marks released or withdrawn. N1 to N3 and N5 were shown by
+testbench runs, and N4 by a worked case.
+
+===== ============================================================ ======== ============================================================ ========================================
+Case  Failing case                                                 Severity Fix                                                          Covered by
+===== ============================================================ ======== ============================================================ ========================================
+N1    A 2 KB high-priority read spans both channels and returns R  high     The early REFpb is forced by the lead, the cycles to the     ``hp_2k_rows_refresh`` seeds 14, 27, 33,
+      in order. One channel refreshes the read's bank before its            next expiry plus one interval per unit of debt below 8,      38, 55, 77 and 85, and 9, 12, 26, 42 and
+      ACT. On the other, the read's ACT to a precharged bank                while it is below P + rc + rfc_pb + 344. A row opened while  81 at the reduced sizes
+      reaches the scheduler before the early REFpb, and the row is          the rank forces its bank's REFpb early at a lead below P +
+      held only until the room at a debt of 8 runs out, because             rc + rfc_pb + 324 is not held, so the REFpb closes it after
+      the forcing point counted whole intervals from the debt. The          tRAS, beside the other channel's refresh before its ACT.
+      chunks there wait behind the first channel, a forced REFpb
+      closes the row, and the read pays two tRFCpb in series (300
+      to 353 cycles against 280).
+N2    A read that finds its row open, after best-effort hits to it high     The rank tracks open banks from the command broadcast and    ``hp_2k_two_channel_refresh`` at both
+      or after its own ACT reached the bus a cycle before its               also holds a row when the request rises on an open bank,     sizes
+      request reached the refresh unit, gets no held row. The               with the same exception at a low lead as an ACT.
+      early REFpb closes the row a few hundred cycles into the
+      read, in series with the other channel's refresh (300 cycles
+      against 280).
+N3    A row held at a low lead, because the early REFpb picked a   medium   Not mended.                                                  ``hp_2k_rows_refresh_hot`` seed 4, a
+      bank without a high-priority request or free banks were                                                                            known issue
+      left, keeps its hold after that payment only until the debt
+      is back at 8 with no room before the next expiry. That is
+      shorter than the row window at set points 1 and 2 and at the
+      MR4 rates x0.5 and x0.25 (67 cycles in the run at x0.25),
+      and the REFpb then closes the read's row in series with the
+      other channel's refresh.
+N4    An MR4 result that shortens the refresh interval during a    medium   Not mended. Holding the row would break the device's         none, found by working the case through
+      read cuts the rank's timer and lead at once. A row held at            postpone limit, and forcing as at the hottest rate would     the RTL
+      x1 for the row window then keeps it only until the debt               keep a busy rank's debt near zero. The interface
+      reaches 8 at the new rate, 65 cycles per unit of debt at              specification does not exclude such a read from the bound.
+      x0.25 on set point 0, and a REFpb closes the row mid-read,
+      because the debt may not pass 8.
+N5    Releasing the marks once for age, when every mark of a bank  medium   Withdrawn, because the release did not bound what a burst    ``hp_stream_age_cap``, a known issue
+      ends while an over-age request waits there, lets the                  loses to it nor release the over-age request. The marks keep
+      over-age PRE close a burst's row in an age escape. A                  holding over-age requests, and M2 stands.
+      best-effort row hit on another bank of the rank ends the
+      escape during tRP, the burst reopens its row, and the next
+      escape closes it again. With the input of
+      ``hp_stream_age_cap`` and best-effort reads of a second bank
+      the row was closed 46 times and the over-age read still took
+      3,078 cycles.
+===== ============================================================ ======== ============================================================ ========================================
+
 Training unit
 -------------
 

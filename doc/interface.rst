@@ -279,7 +279,16 @@ A read whose ``arqos`` is at least ``SCHED1.QOS_THR`` is high priority. Writes h
 reads have entries, slots and queue entries kept for them and bypass best-effort traffic in every stage.
 A high-priority read completes within its unloaded latency plus tRC, tRFCpb and 16 cycles, under any
 best-effort load, in per-bank refresh mode. Excluded from that bound are: a high-priority read that shares its
-ID with an older best-effort read, self-refresh exit, and a frequency switch.
+ID with an older best-effort read, a read of several chunks that keeps no banks (see below), self-refresh exit,
+and a frequency switch.
+
+A high-priority read keeps the banks that it has entered. From the entry of its first chunk on a bank until
+its last chunk has entered a channel queue, best-effort ACTs and PREs to that bank wait, over-age ones
+included, also while none of the read's chunks is queued. A high-priority read is given no banks to keep if,
+at its AR handshake, its port holds an older read that was given none and either has the same ID or is high
+priority. Best-effort reads are given none. A read also stops keeping its banks, and keeps no more, from the
+fourth cycle after any cycle from its AR handshake on in which its port has ``s_axi_rvalid`` high and
+``s_axi_rready`` low. Such a read still counts as given banks for the reads after it.
 
 In all-bank refresh mode a REFab of the read's rank that started before the read was seen can still stand in
 front of it, so the bound there is its unloaded latency plus tRC, tRFCab and 16 cycles, with the same
@@ -736,10 +745,30 @@ waiting switch (see `Switch dispatch`_) do not wait.
 In per-bank mode each bank is refreshed once per round of eight. An owed REFpb that is not yet forced goes to
 a bank not refreshed in this round that has no queued request, even while other banks of the rank are busy,
 but never while a high-priority request is queued for the rank. A forced REFpb takes such a bank if there is
-one, else a bank without a queued high-priority request, else any bank not refreshed in this round. A REFab
-and a self-refresh exit start a new round. A high-priority read counts as queued on a bank from the entry of
-its first chunk there until its last chunk has entered a channel queue, also while none of its chunks is
-queued.
+one, else a bank without a queued high-priority request, else a bank without a held row (see below), else any
+bank not refreshed in this round. A REFab and a self-refresh exit start a new round. A high-priority read
+counts as queued on a bank from the entry of its first chunk there until its last chunk has entered a channel
+queue, also while none of its chunks is queued, unless it keeps no banks (see `Classes`_), in which case it
+counts only while a chunk is queued there. A row is held for it when an ACT to the bank issues while it counts
+as queued there, or when it starts to count as queued on a bank whose row is open, and stays held until a PRE
+or PREab of the bank or until the read no longer counts as queued.
+
+No row is held, however, when the ACT issues or the read starts to count as queued while its rank forces the
+REFpb of that bank early, as described below, and the lead is below *P* + ``rc`` + ``rfc_pb`` + 324 cycles. A
+forced REFpb whose round has only banks with a held row left waits until one of them is free of it, as long
+as the debt is below 8, or is 8 and more than *P* cycles remain before the next expiry, where *P* is
+max(``ras`` + ``d_ras``, ``rcd`` + ``d_rcd`` + ``wtp``, ``pbr2pbr``) + ``rp_pb`` + ``d_rp`` + 32. Within the
+same limits a forced REFpb that has been requested but not issued is withdrawn when a held row is opened in
+its bank. Forced refreshes raised by a waiting switch do not wait and are not withdrawn.
+
+The lead of a rank is the number of cycles to its next expiry plus 8 - *D* refresh intervals, where *D* is the
+debt and the interval is the one after MR4 scaling. A rank with a queued high-priority request whose round has
+only banks with queued requests left forces its REFpb early, from a debt of 1, while the lead is below *P* +
+``rc`` + ``rfc_pb`` + 344 cycles. A wait for a row held at a longer lead therefore outlasts any high-priority
+read within its bound. The early REFpb normally goes before the read's ACT. A row that the read opens at a
+lower lead before the REFpb reaches the scheduler is not held, so the REFpb closes it at once, at the same
+time as the other channel makes its refresh before the read's ACT, rather than after the read has paid its row
+cycle there. Without a high-priority request refresh is postponed up to ``POSTPONE_MAX`` as usual.
 
 MR4 polling
 ~~~~~~~~~~~
@@ -794,8 +823,9 @@ bit is set. It first pays its debt to zero and is precharged. While ``SR_REQ`` i
 self-refresh even with requests queued, and they wait until the bit is cleared. A rank that entered on the
 idle timer leaves when a request arrives. In self-refresh the rank's interval timer stops. On exit it restarts
 from a full interval with a debt of one full refresh (one unit in all-bank mode, eight in per-bank mode), and
-MR4 is polled first, as a forced poll, when polling is on. The refresh owed by the exit is paid first and makes
-the refresh forced, but until it is paid it counts neither toward REF_OVERDUE nor toward the saturation at 15,
+MR4 is polled first, as a forced poll, when polling is on. The refresh owed by the exit is paid before other debt and
+counts toward ``POSTPONE_MAX`` like other debt, so it is forced at once only where it brings the debt to the
+limit (always in per-bank mode), but until it is paid it counts neither toward REF_OVERDUE nor toward the saturation at 15,
 because the device leaves self-refresh fully refreshed.
 
 Switch dispatch

@@ -205,9 +205,10 @@ no_refresh_or_mrr      none of the above
 Rule checks
 -----------
 
-The rows below each hold one rule of the interface specification against the input that shows it. The
-high-priority row measures its unloaded latency as the best of three runs of the same read on the idle
-controller and decides on the bound of `High-priority bound`_.
+The rows below each hold one rule of the interface specification against the input that shows it. The rows
+that measure high-priority latency (``hp_2k_bank_conflict``, ``hp_2k_rows_refresh`` and its variants below,
+and ``hp_2k_two_channel_refresh``) take the unloaded latency as the best of three runs of the same read on the
+idle controller and decide on the bound of `High-priority bound`_.
 
 ================================== ===========================================================================
 Test                               Content
@@ -230,12 +231,88 @@ Test                               Content
                                    reset, returns the beats it owes, then initialization and data checked
 ``q_status_counts``                traffic off, six high-priority reads queued on channel 1 and three writes
                                    on channel 0, ``Q_STATUS`` read against its field layout
+``hp_same_id_older``               per-bank refresh, R always taken. Port 0 reads one beat of bank 1 row
+                                   0x200 with ID 3 as best effort, port 1 one beat of row 0x40 in the same
+                                   cycle, and port 0 2 KB of row 0x40 with ID 3 and ``arqos`` 15 in the next
+                                   cycle. Eight more rounds follow on banks 0 to 7 with their rows written,
+                                   on both channels, with one to four cycles between the two reads of the
+                                   ID. Each read must complete within 4,000 cycles of its handshake, the
+                                   2 KB read after the older one.
+``hp_same_id_slots``               as ``hp_same_id_older``, with the older read waiting for a best-effort
+                                   reorder slot: one-chunk reads of port 0 to other rows of the bank, one
+                                   per best-effort slot of the channel (IDs 0 to 9, or 0 and 1 at the
+                                   reduced sizes), go ahead of it, and the two reads take the next ID
+``hp_same_id_random``              per-bank refresh, R always taken, every port keeping up to 12
+                                   transactions open over eight written rows of banks 0 and 1: best-effort
+                                   reads and writes of up to 16 beats and high-priority reads of up to
+                                   2 KB, all with IDs 0 to 3, 600 per port (``+COUNT``). Every transaction
+                                   must complete exactly once, in per-ID order and with the written data,
+                                   and none may stay open for 20,000 cycles.
+``hp_rready_held``                 port 0 holds ``rready`` low through its own 2 KB high-priority read of
+                                   a row of a bank, and 32 cycles after its handshake port 1 makes four
+                                   one-chunk best-effort reads of four other rows of that bank. Each must
+                                   complete within 2 x ``AGE_CAP`` of its handshake (512 cycles at reset),
+                                   while port 0 holds R for 8 x ``AGE_CAP`` from the 2 KB read's handshake.
+                                   Past ``AGE_CAP`` the four reads go ahead of row hits, and their four row
+                                   cycles, one per-bank refresh and their data fit well within one more
+                                   ``AGE_CAP``. Two rounds, on banks 2 and 5.
+``hp_marks_slot_cycle``            per-bank refresh, rows written, then with ``TRAFFIC_EN`` clear port 0
+                                   queues a one-chunk best-effort read of bank 1 row 0x200 with ID 7, one
+                                   one-chunk read of ID 7 per best-effort reorder slot to rows 0 to 9 of
+                                   bank 2 on channel 1, 24 beats of bank 2 row 0x10 with ID 7 and ``arqos``
+                                   15 from channel 1, and 2 KB of bank 1 row 0x40 with ID 3 and ``arqos``
+                                   15. Once ``TRAFFIC_EN`` is set every read must complete within 4,000
+                                   cycles of its handshake, in per-ID order.
+``hp_stream_age_cap``              per-bank refresh, port 0 sends 24 2 KB high-priority reads of bank 1 row
+                                   0x40 at once, and 30 cycles later port 1 reads one chunk of row 0x200.
+                                   That read must complete within 2 x ``AGE_CAP`` of its handshake, as in
+                                   ``hp_rready_held``, because past ``AGE_CAP`` it goes ahead of the stream
+                                   after the 16 high-priority CAS of an age escape.
+``hp_2k_rows_refresh``             per-bank refresh, every port keeping 24 one-chunk best-effort reads and
+                                   writes with IDs 0 to 11 open to random rows of bank 3 other than 0x40 to
+                                   0x47, and 80 2 KB high-priority reads (``+COUNT``) from port 1 of rows
+                                   0x40 to 0x47 in turn, with IDs 12 to 15, one at a time and 200 to 400
+                                   cycles apart (``hp_2k_rows_refresh_latency``). Seeds 1 to 8 at each
+                                   size, with 14, 27, 33, 38, 55, 77 and 85 at full size and 9, 12, 26, 42
+                                   and 81 at the reduced sizes.
+``hp_2k_rows_refresh_hot``         as ``hp_2k_rows_refresh``, with the devices reporting MR4 code 5
+                                   (``+MR4_CODE``), which the reset table scales to a quarter of the
+                                   refresh interval, polled every 64 cycles from after the unloaded read
+                                   (``hp_2k_rows_refresh_mr4_5_latency``). Seeds 1 to 4 at full size and
+                                   1 and 2 at the reduced sizes.
+``hp_2k_mr4_rise``                 as ``hp_2k_rows_refresh`` with 40 reads (``+COUNT``) and MR4 polled
+                                   every 64 cycles. The devices report code 3 (x1) between reads and code
+                                   5 (x0.25) from 0 to 63 cycles after each read's handshake, so the MR4
+                                   result that shortens the refresh interval arrives while the read is
+                                   open (``hp_2k_mr4_rise_latency``). At least half of the reads must see
+                                   an MRR of MR4 after the change and before their last beat. Seeds 1 to 8
+                                   at full size and 1 to 4 at the reduced sizes.
+``hp_2k_hot_sp1``                  as ``hp_2k_rows_refresh_hot`` at set point 1, switched to before the
+                                   unloaded reads, against the bound of set point 1
+                                   (``hp_2k_hot_sp1_mr4_5_latency``). Seeds 1 and 2 at full size and 1 at
+                                   the reduced sizes.
+``hp_2k_hot_sp2``                  as ``hp_2k_hot_sp1`` at set point 2 (``hp_2k_hot_sp2_mr4_5_latency``)
+``hp_2k_warm_sp1``                 as ``hp_2k_hot_sp1`` with MR4 code 4, which the reset table scales to
+                                   half the refresh interval (``hp_2k_warm_sp1_mr4_4_latency``)
+``hp_2k_warm_sp2``                 as ``hp_2k_warm_sp1`` at set point 2 (``hp_2k_warm_sp2_mr4_4_latency``)
+``hp_2k_two_channel_refresh``      per-bank refresh. Channel 0 keeps bank 3 busy with one-chunk
+                                   best-effort reads of other rows, so bank 3 is the last of its rounds.
+                                   Channel 1 enters self-refresh on ``SR_IDLE`` and is woken 200 cycles
+                                   after a rise of channel 0's debt to 1 that stays unpaid, by one-chunk
+                                   best-effort reads of bank 3 row 0x40. Four 2 KB high-priority reads of
+                                   that row from port 1 are then each sent while channel 0 owes 7 and 130
+                                   to 190 cycles before channel 1's debt rises from 6 to 7, as
+                                   ``REF_STATUS`` shows them, so that each channel forces a REFpb of bank 3
+                                   during the read (``hp_2k_two_channel_refresh_latency``).
 ================================== ===========================================================================
 
 A row whose arguments contain ``+SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
 of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
-once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict`` and ``q_status_counts`` run at
-both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example
+once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``q_status_counts``,
+``hp_same_id_older``, ``hp_same_id_slots``, ``hp_same_id_random``, ``hp_rready_held``,
+``hp_marks_slot_cycle``, ``hp_stream_age_cap``, ``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``,
+``hp_2k_mr4_rise``, ``hp_2k_hot_sp1``, ``hp_2k_hot_sp2``, ``hp_2k_warm_sp1``, ``hp_2k_warm_sp2`` and
+``hp_2k_two_channel_refresh`` run at both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example
 ``ONLY='hp_2k_bank_conflict(@pnr)?'``.
 
 Cover points
@@ -330,6 +407,19 @@ Test                                         Content
                                              the eye finder's store writes and by a withdrawn acknowledge and
                                              ABORT across them: the stored codes and references of both channels
                                              are all unchanged or all the step's results
+``trn_cut_status_abort``                     CBT of the active set point and of set point 1 with a Vref sweep on
+                                             both channels, cut by ABORT at its last CA pattern, half way to the
+                                             first CS pattern, after two CS patterns and before the last one,
+                                             first with every eye open and then with channel 0's CA eye narrower
+                                             than ``MIN_WIDTH``. The stored codes, ``EYE_WIDTH``, ``EYE_VREF``,
+                                             ``LANE_ERR`` and the EYE error stay as a read eye left them before
+                                             the start, non-zero and with the lane 1 bits of ``LANE_ERR`` set
+``trn_cut_status_deadline``                  as ``trn_cut_status_abort``, cut by a deadline programmed before the
+                                             start
+``trn_cut_status_withdraw``                  as ``trn_cut_status_abort``, cut by a withdrawn acknowledge
+``trn_cut_status_whole``                     the same starts uncut: the codes against the reference, ``EYE_WIDTH``
+                                             the CS eye at the chosen VrefCA, ``EYE_VREF`` 0, and with the narrow
+                                             CA eye the EYE error and ``LANE_ERR`` bit 0
 ``trn_err_apb_write``                        code-window writes refused while training runs, with reads going on
 ``trn_osc_rounds``                           the measured delays and write offsets of rounds, a delay beyond the
                                              limit confirmed by the next round, bad counts and clamping, one
@@ -397,8 +487,13 @@ Test                                         Content
                                              each lane's code at the ports of both set points is 0x80 plus the
                                              offset of D before the round or of the round's own measurement,
                                              and no OSC_LIMIT is raised
-``trn_sr_step``                              a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
-                                             with the codes after the confirming round and writes throughout (T7)
+``trn_sr_step``, ``trn_sr_step_narrow``      a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
+                                             with the codes after the confirming round and writes throughout
+                                             (T7). Data written to the stepped rank before the confirming round
+                                             is not checked, because its codes may lag the step by more than
+                                             the eye's margin. The second row runs channel model seed
+                                             3268017440, whose write eyes at the trained Vref are at their
+                                             floor (14 to 18 codes) and fail such a write
 ``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
                                              controller reads issued as soon as the window ends (T8)
 ``trn_reset_sr``                             a reset of the unit while one rank is in self-refresh, and SRE and

@@ -279,9 +279,13 @@ and set the lane's error bit. The finder also keeps the chosen Vrefs and the eye
 the single code of each channel, which the runner holds on the CA code during the CS sweep.
 
 CBT writes ca and vref_ca with cs at the end of its CS sweep. The CA sweep is started with ``keep``, so the
-finder keeps its code and Vref of each channel instead of loading the writer. The CS sweep is started with
-``add_kept`` and loads them into slots ahead of its own. An abort or any other start drops them, so a CBT step
-cut before the end of its CS sweep writes nothing.
+finder keeps its code and Vref of each channel instead of loading the writer, and keeps its failed lanes
+instead of reporting them. The CS sweep is started with ``add_kept`` and loads the kept codes into slots ahead
+of its own. When its writes are done it reports the EYE error and ``LANE_ERR`` bits of both sweeps and the
+widths and Vrefs of its own. An abort or any other start drops what was kept, so a CBT step cut before the end
+of its CS sweep writes nothing and leaves the status as it was. The runner still takes the CA sweep's centres
+and chosen Vref at its end, for the CBT_VREF and the CA code held during the CS sweep. A re-centring sweep that
+asks to be repeated wider keeps nothing and reports nothing, and the repeated sweep reports alone.
 
 Once the writer is loaded the finder ignores an abort, so a step's codes and the references they take reach
 the store whole. The sweep reports the finder as closing while it writes after a stop, and the job holds

@@ -295,7 +295,8 @@ request:
 
 After the change, an oscillator round is requested if ``TRK_AFTER_SWITCH`` and ``OSC_EN`` are set, and a
 re-centring pass if ``RECENTER_AFTER_SWITCH`` is set, so the offsets computed at the load are measured
-again at once. A change to the set point that is already active runs all the steps and leaves the codes as they
+again at once. A request made at the end of a change merges into a round whose delays are still being
+computed. A change to the set point that is already active runs all the steps and leaves the codes as they
 were. The controller never requests set point 3.
 
 The unit's own cycles in the handshake, from the rise of ``mc_init_start`` to the rise of
