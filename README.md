@@ -99,7 +99,7 @@ make ci
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
 checks (`make synth`, then `make equiv`) and `make coverage` side by side. The last CI run of `.ci/run` took
-60 minutes on an eight-core machine, set by `make coverage` and the simulation checks after it. CI aims at
+74 minutes on an eight-core machine, set by `make coverage` and the simulation checks after it. CI aims at
 half an hour, which it misses.
 
 | Target | What it runs |
@@ -133,11 +133,19 @@ place of tRFCpb and is met.
 | PHY read data to R | 3 cycles | 3 | met | `make test` (`latency`) |
 | High-priority read, one chunk, directed loads | unloaded + tRC + tRFCpb + 16 = 154 | 31 to 71 | met | `make test` (`hp_*`, `ar_outstanding_hp`) |
 | High-priority 2 KB read under load, the test plan's mixed load | 280 | 240 | met | `make test` (`hp_long_read`) |
-| High-priority 2 KB read under best-effort row conflicts on its own bank, one of them with half the load on its row | 280 | 248, 258 | met | `make test` (`hp_long_read_conflict`, `hp_long_read_hits`) |
-| High-priority 2 KB reads under 24 open best-effort accesses per port to other rows of their bank, 40 reads, full and reduced sizes | unloaded + tRC + tRFCpb + 16 = 280, 280 | 256, 279 | met | `make test` (`hp_2k_bank_conflict`, `hp_2k_bank_conflict@pnr`) |
-| High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 107, 58, 45 (worst of the 96 per-bank seeds of 200, switches mixed in) | met | `make regress` |
-| High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 201, 112, 56 (worst of the 104 all-bank seeds of 200; 34 seeds past a limit, each read past it behind one REFab of its rank) | missed | `make regress`, `make test` (`regress_hp_all_bank`) |
-| High-priority read, random regression, all-bank refresh, bound of the specification (unloaded + tRC + tRFCab + 16), set points 0, 1, 2 | 229, 128, 78 | 201, 112, 56 (the same seeds) | met | `make regress`, `make test` (`regress_hp_all_bank_refab`) |
+| High-priority 2 KB read under best-effort row conflicts on its own bank, one of them with half the load on its row, full and reduced sizes | 280, 280 | 262 and 275 at seed 1; 283 and 281 for seeds 4 and 22 of `hp_long_read_hits`, 301 and 291 for its seeds 2 and 22 at the reduced sizes | missed | `make test` (`hp_long_read_conflict`, `hp_long_read_hits`, `hp_long_read_hits@pnr`) |
+| High-priority 2 KB reads under 24 open best-effort accesses per port to other rows of their bank, 40 reads, full and reduced sizes | unloaded + tRC + tRFCpb + 16 = 280, 280 | 257, 262 | met | `make test` (`hp_2k_bank_conflict`, `hp_2k_bank_conflict@pnr`) |
+| High-priority 2 KB reads under best-effort reads and writes of all ports to random other rows of their bank, 80 reads a run, seeds 1 to 8 and the seeds that missed on the RTL before the lead-based per-bank rule (14, 27, 33, 38, 55, 77, 85; 9, 12, 26, 42, 81 at the reduced sizes) | 280, 280 | 265, 265 (also the worst of seeds 1 to 100 at each size) | met | `make test` (`hp_2k_rows_refresh`, `hp_2k_rows_refresh@pnr`) |
+| The same at the hottest MR4 rate (refresh interval x0.25), seeds 1 to 4 and 1 to 2 | 280, 280 | 321 (seed 4; seeds 1 to 3 at most 269), 269 | missed | `make test` (`hp_2k_rows_refresh_hot`, `hp_2k_rows_refresh_hot@pnr`) |
+| High-priority 2 KB reads under the same load, with an MR4 result that scales the refresh interval to x0.25 during each read, 40 reads a run, seeds 1 to 8 and 1 to 4 | 280, 280 | 268 (worst of seeds 1 to 8; under Verilator seeds 4 and 7 give 322 and 321), 353 (seed 2; seeds 1, 3 and 4 at most 268) | missed | `make test` (`hp_2k_mr4_rise`, `hp_2k_mr4_rise@pnr`) |
+| The hottest-rate load at set points 1 and 2 (refresh interval x0.25), seeds 1 and 2 and 1 | 217, 185 | set point 1: 233 (seed 1), 206 (seed 2, 224 under Verilator), 243 at the reduced sizes; set point 2: 175 (186 under Verilator), 178, 184 | missed | `make test` (`hp_2k_hot_sp1`, `hp_2k_hot_sp2` and their `@pnr` rows) |
+| The same load at MR4 x0.5 at set points 1 and 2 | 217, 185 | 205, 204, 205; 173, 172, 172 | met | `make test` (`hp_2k_warm_sp1`, `hp_2k_warm_sp2` and their `@pnr` rows) |
+| High-priority 2 KB reads lined up with the two channels' per-bank refresh rounds, one channel refreshing the read's bank before its ACT and the other due to force it during the read | 280, 280 | 248, 251 | met | `make test` (`hp_2k_two_channel_refresh`, `hp_2k_two_channel_refresh@pnr`) |
+| One-chunk best-effort reads of another port to the bank of a high-priority 2 KB read whose master holds R low, full and reduced sizes | 2 x `AGE_CAP` = 512, the test plan's reading of the age cap | 83 | met | `make test` (`hp_rready_held`, `hp_rready_held@pnr`) |
+| A best-effort read of a bank under a stream of 24 high-priority 2 KB reads of another row | 2 x `AGE_CAP` = 512, the test plan's reading of the age cap | 3,049, 3,081 | missed | `make test` (`hp_stream_age_cap`, `hp_stream_age_cap@pnr`) |
+| High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 104, 58, 47 (worst of the 24 per-bank seeds of `SEEDS=48`, switches mixed in) | met | `make regress` |
+| High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 180, 101, 53 (worst of the 24 all-bank seeds of `SEEDS=48`; nine seeds past a limit), and 101 at set point 1 in `regress_hp_all_bank` | missed | `make regress`, `make test` (`regress_hp_all_bank`) |
+| High-priority read, random regression, all-bank refresh, bound of the specification (unloaded + tRC + tRFCab + 16), set points 0, 1, 2 | 229, 128, 78 | 180, 101, 53 (the same seeds and `regress_hp_all_bank_refab`) | met | `make regress`, `make test` (`regress_hp_all_bank_refab`) |
 | Switch blackout, each set-point pair (0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1, 1 to 0) | script + 64 = 268, 228, 326, 528, 328, 390 | 202, 163, 260, 462, 263, 324 | met | `make test` (`blackout_pairs`) |
 | Switch blackout with every queue full | 264 | 200 | met | `make test` (`blackout_full_queues`) |
 | Switch blackout when the script pays refresh debt | 562 | 498 | met | `make test` (`blackout_debt`) |
@@ -145,10 +153,10 @@ place of tRFCpb and is met.
 | Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 19 ps to spare beyond the 150 ps | met | `make synth` |
-| Size |  | 444,337 cells, 84,409 registers, 62,387 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 79.8 ps to spare (handshakes), commands 276.1, write data 294.4, read data 717.9 | met | `make chain` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 11.4 ps (TNS 0), hold worst slack 7.9 ps, 267,824 cells, 34,593 um2, 62.5 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 0.9 ps to spare beyond the 150 ps, at the synthesis's high effort | met | `make synth` |
+| Size |  | 433,484 cells, 84,937 registers, 62,419 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 64.4 ps to spare (handshakes), commands 274.0, write data 331.2, read data 647.1 | met | `make chain` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 17.9 ps (TNS 0), hold worst slack 8.2 ps, 272,356 cells without fill and taps, 35,024 um2, 62.3 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
@@ -183,9 +191,9 @@ Measured on the same timing profile, with the channel model's eyes and drift (`d
 | Training time, CBT of set points 1 and 2 from set point 0 |  | 197 us, 216 us |  | `make test` (`sys_train3`) |
 | Training time, the other steps at set points 1 and 2 |  | 108 us, 166 us |  | `make test` (`sys_train3`) |
 | Switch blackout with the unit as the PHY's agent, under traffic | script + 64 = 346, 308, 405, 308, 338, 408 | 286, 211, 310, 211, 241, 313 | met | `make test` (`sys_train3`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 3 ps to spare beyond the 150 ps | met | `make synth-trn` |
-| Size |  | 82,575 cells, 13,773 registers, 11,295 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
-| Clock after routing, the whole unit | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 52.9 ps (TNS 0), hold worst slack 8.4 ps, 114,816 cells, 14,038 um2, 62.2 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr TOP=fly_trn_top` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 17.3 ps to spare beyond the 150 ps | met | `make synth-trn` |
+| Size |  | 80,995 cells, 13,777 registers, 11,153 um2, one 128 x 64 code-store RAM macro |  | `make synth-trn` |
+| Clock after routing, the whole unit | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 75.8 ps (TNS 0), hold worst slack 8.3 ps, 112,223 cells without fill and taps, 13,868 um2, 62.3 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr TOP=fly_trn_top` |
 
 The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 
@@ -195,33 +203,51 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
-| Unit and top-level tests | 421 rows are listed: the controller's 227 (two of them on the reduced sizes of `make pnr`), the training unit's 176 bench, unit and model rows and the system bench's 18. On a clean clone of the final RTL, every row passed except `regress_hp_all_bank` (the requirement's high-priority bound in all-bank mode), a known issue, and six `sys_random` rows, which ran past the runner's 900 s wall-clock limit while three other builds and runs shared the machine and passed when rerun (see Known issues) | `make test` |
-| Random regression | 200 of 200 seeds passed before the high-priority burst marks were added to the scheduler, and 24 of 24 seeds after them, with the high-priority bound deciding in per-bank mode and both all-bank bounds printed in all-bank mode. The 200 seeds were not rerun | `make regress` |
-| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived, in the last full run. On the final RTL the rows of every changed unit were rerun (59 rows, `dv/mutants/run_mutants.sh` with a table of those rows): each was killed, waived or proved, and m64 to m67, whose tests reported the fault but ran past the 900 s wall-clock limit on the shared machine, were rerun alone and killed. All seven proofs were rerun and pass, m49 with the arbiter's new rank enables as a shared input of its miter. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
-| Formal proofs | 32 of 32 passed in the last full run: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. On the final RTL the proofs of the changed units were rerun one by one and pass: the scheduler's eight, `seq_reach`, `seq_progress` (to its depth of 100 with a longer limit than the target's), `trn_mux_own`, `trn_ctl_own`, `trn_ctl_bound`, the eye finder's nine, `trn_track_gap`, `trn_track_store` and the divider's three. `make formal` was not run as a whole | `make formal` |
-| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, measured before the fixes of this release. It was not measured again on the final RTL, whose new controller rows were run under the coverage build of Verilator and pass. The training unit is not measured (see Known issues) | `make coverage` |
-| Test-plan cover points | the controller's 17 of 17 items with every bin hit, measured before the fixes of this release. The training unit's 8 items are not measured | `make coverage` |
+| Unit and top-level tests | 508 rows are listed: the controller's 309 (35 of them on the reduced sizes of `make pnr`), the training unit's 181 bench, unit and model rows and the system bench's 18. On the final RTL `make test` was run as a whole: 497 rows passed and the 11 listed rows failed as listed. That run used the test bench before the set-point variants of the hot rows test were folded into `hp_2k_rows_refresh`, and six rows of those tests were run again after that change with the same figures (263, 262, 321, 233, 173 and 265) | `make test` |
+| Random regression | On the final RTL seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun | `make regress` |
+| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived, in the last full run. On the RTL before the last two refresh changes the 25 rows of the units changed then (front end, command queue, refresh and eye finder) were rerun with `dv/mutants/run_mutants.sh` and a table of those rows: 21 killed by their tests, and m40, m49, m79 and m80 proved again. On the final RTL the refresh unit's rows were rerun the same way: m19, m50 and m51 killed, and m49, which survives its test, was not proved again (its miter reads the refresh arbiter, which did not change). The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`). `make mutants` passed as a whole on the final RTL in the continuous-integration run of `make ci` | `make mutants` |
+| Formal proofs | 32 of 32 passed in the last full run: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. On the final RTL's changes the proofs that read the changed files were rerun one by one and pass: the controller's twelve on the bank-mark change, `sched_own`, `sched_own_full` and `seq_progress` again on the refresh change, and the eye finder's nine. No proof reads the files of the last two refresh changes. `make formal` then passed as a whole on the final RTL, 32 of 32, in the continuous-integration run of `make ci` | `make formal` |
+| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, measured on an earlier RTL. It was not measured on the final RTL. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 of 17 items with every bin hit, measured on an earlier RTL and not on the final one. The training unit's 8 items are not measured | `make coverage` |
 | Equivalence | the synthesized netlist of the full controller is equal to the RTL, and each routed netlist of `make pnr` to its RTL | `make equiv`, `make pnr` |
 | Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
-The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their rows.
-Every row passed under Verilator except `regress_hp_all_bank` seed 27, a known issue whose data counts for the
-cover points alone.
+The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their
+full-size rows. The rows on the reduced sizes are listed as not run, because their points fall in a reduced
+copy of the RTL and not in the shipped one. In the last full coverage run, on the final RTL in the
+continuous-integration run of `make ci`, no row failed under Verilator other than the known issues, and the
+run failed only because an exclusion still named the line that a change of the refresh unit had moved. The
+exclusion now names the line again, and no figure of that run is quoted here because its report was not
+kept. The full-size rows added since (`hp_2k_mr4_rise`, `hp_2k_hot_sp*`, `hp_2k_warm_sp*`, `hp_long_read_hits`
+4 and 22, `regress` 12) and the rows whose test changed (`hp_long_read_hits` 1, `hp_long_read_conflict`) were
+run on their own under Verilator with the coverage run's build options. Four of them miss the bound there and
+are listed as known issues.
 
 ## Known issues
 
 Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. The controller's
-row there is `regress_hp_all_bank`, which decides on the requirement's high-priority bound in all-bank refresh
-mode and fails. `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
+rows there are these:
+
+- `regress_hp_all_bank` decides on the requirement's high-priority bound in all-bank refresh mode and fails.
+  `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
+- `hp_stream_age_cap`, at both sizes, fails because the bank marks are not released for age (below).
+- `hp_2k_rows_refresh_hot`, at the hottest MR4 rate, misses the high-priority bound in some runs, seed 4 among the listed ones (below).
+- `hp_2k_hot_sp1` seed 1, at both sizes, misses the bound of set point 1 in the same way (below).
+- `hp_2k_mr4_rise` seed 2 at the reduced sizes misses the bound when the MR4 rate rises during the read (below).
+- `hp_2k_mr4_rise` seeds 4 and 7, `hp_2k_hot_sp1` seed 2 and `hp_2k_hot_sp2` seed 1 pass under the simulator of `make test`
+  but miss the bound in the Verilator run of `make coverage`, whose random stream differs, in the ways above. At
+  set point 2 and x0.25 a REFpb is due every 16 cycles, so a whole round passes within one read.
+- `hp_long_read_hits` seeds 4 and 22, and 2 and 22 at the reduced sizes, miss the bound after an age escape closes the read's row under its last queued chunks (below).
+
 The training unit has no failing row.
 
 Missed targets and weaknesses found by reasoning, probes or review, and not yet mended, for the controller:
 
 - The requirement's high-priority bound is met for per-bank refresh only. In all-bank mode a read can also
   wait for one REFab of its rank and the PREab before it, and tRFCab (150 cycles at set point 0) is longer
-  than the tRFCpb that the bound allows, so the bound is missed in that mode: up to 201 and 112 cycles at set
-  points 0 and 1 over `make regress`, and `regress_hp_all_bank` fails. The specification states the all-bank
+  than the tRFCpb that the bound allows, so the bound is missed in that mode: up to 180 cycles at set point 0
+  over `make regress` and 101 at set point 1 in `regress_hp_all_bank`, which fails. The specification states the all-bank
   bound with tRFCab instead (unloaded latency + tRC + tRFCab + 16), which holds while the scaled refresh
   interval is at least twice tRFCab + tRC + 16 cycles. A forced refresh waits for the rank's high-priority
   requests for that long after each REFab, so a debt above a lowered `POSTPONE_MAX` is paid one REFab at a
@@ -240,14 +266,55 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
+- At the synthesis's default effort the estimate of the final RTL missed the clock by 5.4 ps, on the gate of
+  `phy_rddata_en` by the reset input, a port-to-port path through the reset input's buffer tree, where the
+  RTL before the last refresh change had 14.7 ps to spare. `make synth` therefore runs at high effort, which
+  meets the clock with 0.9 ps and spends the rest on area, so the latest paths of every kind lie within a few
+  picoseconds of the limit and a small RTL change can move them either way. The layout of the reduced sizes
+  keeps its own synthesis at the default effort.
 - The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a trial with
   20 ps gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
-- A master that holds `rready` low during its own high-priority burst keeps the bank marks of that burst, so
-  best-effort ACT and PRE to those banks, and self-refresh entry, wait until its R channel moves, and the age
-  cap does not release them (`doc/design.rst`, Scheduler).
+- A steady stream of high-priority bursts on one bank keeps the bank marked with hardly a gap, and the marks
+  hold best-effort ACT and PRE to that bank, over-age ones included, and start no age escape. A best-effort
+  read of another row of the bank then waits for the whole stream, and best-effort writes held this way can
+  fill the write queue and hold the writes of every port. `hp_stream_age_cap` fails on this (3,049 cycles
+  against 2 x `AGE_CAP` = 512, and 3,081 at the reduced sizes). Letting an over-age entry pass a mark would
+  cost a burst a second row cycle, which the high-priority bound does not allow. A release of the marks once
+  for age, each time all marks of a bank end, was tried and withdrawn: an over-age PRE passed in an age escape
+  that a best-effort hit to another bank ended during tRP, the burst reopened its row, and the next escape
+  closed it again (46 times in one probe, with the over-age read still at 3,078 cycles). A release within
+  the bound can only come before a burst's first ACT, which a stream of hits on one row never offers.
+- The high-priority bound excludes a read of several chunks that keeps no banks (interface specification,
+  Classes): a read whose port stalled R after its handshake, and a read accepted while its port held an older
+  read without marks of the same ID or of the high-priority class. The second case takes the bound from
+  high-priority reads with IDs of their own while an older high-priority read of their port waits by ID order
+  behind a best-effort read.
+- A row held for a high-priority read at a low lead, where the early REFpb went to another bank of the round
+  or free banks were left, keeps its hold only until the debt is back at 8 with no room before the next
+  expiry. That can be shorter than the read's row window at set points 1 and 2 and at the MR4 rates x0.5 and
+  x0.25, and the forced REFpb then closes the read's row in series with the other channel's refresh:
+  `hp_2k_rows_refresh_hot` seed 4 (refresh interval x0.25) takes 321 cycles against 280, with a hold of 67
+  cycles, and seeds 13 and 19 of the same test, which are not rows, took 333 and 325. Seeds 1 to 3 of that
+  row and both reduced-size seeds pass. At set point 1, where a REFpb is due every 32 cycles at x0.25,
+  `hp_2k_hot_sp1` seed 1 takes 233 cycles against 217 (243 at the reduced sizes).
+- An MR4 result that shortens the refresh interval during a read cuts the lead of its rank at once, and a row
+  held for the row window at the old rate is then kept only until the debt reaches 8 at the new rate, so a
+  REFpb can close it mid-read. `hp_2k_mr4_rise` at the reduced sizes, seed 2, shows it: one channel refreshes
+  the read's bank before its ACT, and the other closes the read's open row for a REFpb after the new rate was
+  polled, so the read takes 353 cycles against 280. The interface specification does not exclude such a read
+  from the bound.
+- A channel queue clears a burst's bank marks when the burst's last chunk has entered, while chunks of the
+  burst can still wait in the queue. An age escape can then let an over-age best-effort read close the burst's
+  row under its last queued chunks, and with a forced REFpb and the over-age read's own ACT the read pays a
+  second row cycle. Over seeds 1 to 30 on the final RTL `hp_long_read_hits` misses the bound in 10 of 30 runs
+  at full size and 3 of 30 at the reduced sizes (worst 290 and 301 cycles against 280), and the misses that
+  were traced came about this way. Seeds 4 and 22, and 2 and 22 at the reduced sizes, are rows and known
+  issues. Keeping each marked chunk's bank marked until the chunk issues met the bound in all of those seeds,
+  but moved the MR4-rise weakness above onto a seed that passes now (`hp_2k_mr4_rise` seed 1, 265 to 321
+  cycles), so it was not taken.
 - Best-effort write turns can still start in the gaps between the groups of chunks of a long high-priority
-  read, because the turn logic sees only queued high-priority entries. `hp_2k_bank_conflict`,
-  `hp_long_read_conflict` and `hp_long_read_hits` meet the bound with it.
+  read, because the turn logic sees only queued high-priority entries. No miss of the bound has been traced to
+  it.
 - A trial build with SLOTS 6 and SLOTS_HP 4, which is neither the built nor the layout size, never completed
   the 2 KB high-priority reads of `hp_2k_bank_conflict` (the bench's transaction timeout fired). The built
   sizes (16 and 6) and the layout sizes (8 and 6) pass. The RTL from before the high-priority burst marks hangs
@@ -260,7 +327,8 @@ Training unit:
   bench does not build under Verilator, which runs out of memory when it inlines the test program's tasks, and
   the system bench's Verilator build alone takes longer than the whole coverage run. `make coverage` therefore
   measures the controller only. Until it measures the unit, the unit is not released.
-- CI took 60 minutes in its last run against the aim of half an hour, most of it the controller's coverage builds.
+- CI took 61 minutes in its last run against the aim of half an hour, most of it the controller's coverage builds,
+  and `make synth` at high effort adds about ten minutes beside them.
   The `sys_random` rows take several minutes each, so on a machine shared with other builds they can pass the
   runner's 900 s wall-clock limit: six did so in one run on a clean clone and passed when run again.
 - `make synth-trn`, `make pnr TOP=fly_trn_top` and `make gls TOP=fly_trn_top` run outside CI. They were run
