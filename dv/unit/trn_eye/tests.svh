@@ -255,6 +255,78 @@ task automatic test_keep();
   run_step(cs, cs_pts);
 endtask
 
+// cbt with a ca bit that has no eye, cut once the cs sweep writes, and cut as the ca sweep finishes
+task automatic keep_points(output point_t ca_pts[$], output point_t cs_pts[$], output setup_t ca,
+                           output setup_t cs);
+  for (int v = 0; v < 3; v++) begin
+    int base;
+    base = ca_pts.size();
+    add_sweep(ca_pts, 30, 1, 40, 20 + 9 * v, v == 2);
+    pass_range(ca_pts, 0, 0, base + 5 + v, base + 25 - v);
+  end
+  add_sweep(cs_pts, 30, 1, 40, 0, 1'b1);
+  pass_range(cs_pts, 0, 0, 8, 30);
+  pass_range(cs_pts, 1, 0, 2, 17);
+  ca          = eye_setup(F_CA, F_VREF_CA, 1, 3);
+  ca.keep     = 1'b1;
+  cs          = eye_setup(F_CS, F_NONE, 1, 3);
+  cs.sp       = ca.sp;
+  cs.rank     = ca.rank;
+  cs.add_kept = 1'b1;
+endtask
+
+// the writes have begun, so the step writes all and reports the ca sweep's failed lane with its own
+task automatic test_keep_write_cut();
+  point_t ca_pts[$];
+  point_t cs_pts[$];
+  setup_t ca;
+  setup_t cs;
+  int     dones;
+  keep_points(ca_pts, cs_pts, ca, cs);
+  run_step(ca, ca_pts);
+  dones = done_count;
+  got.delete();
+  drive_points(cs, cs_pts, -1);
+  while (got.size() < 2) @(posedge clk);
+  u_eye_if.abort <= 1'b1;
+  @(posedge clk);
+  u_eye_if.abort <= 1'b0;
+  wait_done();
+  @(posedge clk);
+  if (done_count != dones + 1) fail($sformatf("%0d done pulses", done_count - dones));
+  if (done_err_lane[1][0] !== 1'b1) fail("ca lane error of channel 1 not reported");
+  check_step(cs, cs_pts);
+endtask
+
+// An abort in the ca sweep's last two cycles, when nothing of it has gone to the store, must drop
+// what it keeps, so the cs sweep that follows writes and reports only its own results.
+task automatic test_keep_abort_finish();
+  point_t ca_pts[$];
+  point_t cs_pts[$];
+  setup_t ca;
+  setup_t cs;
+  int     dones;
+  keep_points(ca_pts, cs_pts, ca, cs);
+  for (int at = 3; at <= 4; at++) begin
+    run_step(ca, ca_pts);
+    run_step(cs, cs_pts);
+    got.delete();
+    dones = done_count;
+    drive_points(ca, ca_pts, -1);
+    @(negedge clk);
+    while (u_dut.state != 3'(at)) @(negedge clk);
+    u_eye_if.abort = 1'b1;
+    @(negedge clk);
+    u_eye_if.abort = 1'b0;
+    repeat (4) @(posedge clk);
+    if (done_count != dones + 1) fail($sformatf("%0d done pulses", done_count - dones));
+    check_step(ca, ca_pts);
+    kept.delete();
+    kept_err_lane = '0;
+    run_step(cs, cs_pts);
+  end
+endtask
+
 // edge after enough zeros
 task automatic test_edge();
   point_t pts[$];
@@ -701,6 +773,8 @@ task automatic run_test(input string name);
     "trn_eye_never":      test_never();
     "trn_eye_ca":         test_ca();
     "trn_eye_keep":       test_keep();
+    "trn_eye_keep_write_cut":    test_keep_write_cut();
+    "trn_eye_keep_abort_finish": test_keep_abort_finish();
     "trn_eye_edge":       test_edge();
     "trn_eye_edge_early": test_edge_early();
     "trn_eye_no_edge":    test_no_edge();
