@@ -254,9 +254,7 @@
     expect_errors('0, "write offsets in write gaps");
   endtask
 
-  // A step of tDQS2DQ beyond OSC_LIMIT in a long self-refresh: the SRX round holds it, the confirming round takes
-  // it. Writes to the stepped rank before the confirming round still use the old offset, and the 30 ps step can
-  // exceed the margin of its write eye, so their data is left unchecked until the codes have been checked.
+  // a step of tDQS2DQ beyond OSC_LIMIT in a long self-refresh: the SRX round holds it, the confirming round takes it
   task automatic test_sr_step();
     logic [31:0] st;
     int windows;
@@ -271,7 +269,6 @@
     for (int c = 0; c < NUM_CH; c++) begin
       tb_trn_top.u_phy.set_dqs2dq(c, 1, 0, tb_trn_top.u_phy.dqs2dq_ps(c, 1, 0) + 30.0);
       tb_trn_top.u_phy.set_dqs2dq(c, 1, 1, tb_trn_top.u_phy.dqs2dq_ps(c, 1, 1) + 30.0);
-      tb_trn_top.u_mc.unchecked_ranks[c] = 2'b10;
     end
     cycles(us_cycles(0, 10.0));
     irq_clear();
@@ -289,9 +286,6 @@
     tb_trn_top.u_mc.traffic_on = 0;
     cycles(300);
     check_osc_tracking(0, 0, "after the confirming round");
-    for (int c = 0; c < NUM_CH; c++) tb_trn_top.u_mc.unchecked_ranks[c] = '0;
-    note($sformatf("%0d writes to rank 1 before the confirming round left unchecked",
-                   tb_trn_top.u_mc.writes_unchecked));
     traffic_for(3000);
   endtask
 

@@ -97,11 +97,6 @@ module trn_tb_mc
   logic [CHUNK_W-1:0] mem[longint];
   longint   written_keys[NUM_CH][$];
 
-  // writes to these ranks are not checked, and every byte of their address stays unchecked until written again
-  logic [NUM_RANKS-1:0] unchecked_ranks[NUM_CH] = '{default: '0};
-  logic [CHUNK_W/8-1:0] unchecked[longint];
-  int     writes_unchecked = 0;
-
   semaphore chan_lock[NUM_CH];
   semaphore script_lock = new(1);
 
@@ -260,22 +255,6 @@ module trn_tb_mc
     return ranks & ~in_sr[ch];
   endfunction
 
-  // A write to an unchecked rank leaves its whole address unchecked, because a DMI bit outside its eye also
-  // lets masked bytes through.
-  function automatic void stored(int ch, int rank, longint k, logic [CHUNK_W/8-1:0] bytes);
-    if (unchecked_ranks[ch][rank]) begin
-      unchecked[k] = '1;
-      writes_unchecked++;
-    end else if (unchecked.exists(k)) begin
-      unchecked[k] &= ~bytes;
-      if (unchecked[k] == '0) unchecked.delete(k);
-    end
-  endfunction
-
-  function automatic logic [CHUNK_W/8-1:0] checked_bytes(longint k);
-    return unchecked.exists(k) ? ~unchecked[k] : '1;
-  endfunction
-
   // data transfers of the channel finished, as the controller's quiesce requires
   task automatic drain(int ch);
     timing_t t;
@@ -324,23 +303,18 @@ module trn_tb_mc
           if (!(b < 16 ? mask0[b] : mask1[b-16])) mem[k][8*b+:8] = chunk[8*b+:8];
         end
       end
-      stored(ch, rank, k, ~{mask1, mask0});
       writes_done++;
       while (edge_n < cas_at + t.wrlat + 2 + t.wtp || edge_n < act_at + t.ras) @(posedge clk);
     end else begin
       rd_beat_t beat;
-      logic [CHUNK_W/8-1:0] checked;
       send(ch, CMD_RD, NUM_RANKS'(1 << rank), BANK_W'(bank), '0, COL_W'(col));
       cas_at = edge_n;
-      checked = checked_bytes(k);
+      beat.check = mem.exists(k);
+      beat.valid_bytes = '1;
       beat.what = $sformatf("RD r%0d b%0d row %0d col %0d", rank, bank, row, col);
-      beat.check = mem.exists(k) && checked[15:0] != '0;
-      beat.valid_bytes = checked[15:0];
       beat.cycle = cas_at + t.rddata_en + t.rdlat;
       beat.data = mem.exists(k) ? mem[k][127:0] : '0;
       rd_exp_q[ch].push_back(beat);
-      beat.check = mem.exists(k) && checked[31:16] != '0;
-      beat.valid_bytes = checked[31:16];
       beat.cycle = cas_at + t.rddata_en + 1 + t.rdlat;
       beat.data = mem.exists(k) ? mem[k][255:128] : '0;
       rd_exp_q[ch].push_back(beat);
@@ -377,7 +351,6 @@ module trn_tb_mc
       wr_q[ch].push_back(beat);
       if (!mem.exists(k)) written_keys[ch].push_back(k);
       mem[k] = chunk;
-      stored(ch, rank, k, '1);
       writes_done++;
       last_cas = edge_n;
       wait_cycles(int'(t.ccd) - 1);
@@ -385,19 +358,15 @@ module trn_tb_mc
     while (edge_n < last_cas + int'(t.wrlat) + 2 + int'(t.wtr)) @(posedge clk);
     for (int i = 0; i < n; i++) begin
       rd_beat_t beat;
-      logic [CHUNK_W/8-1:0] checked;
       longint k;
       k = key(ch, rank, bank, row, cols[i % 4]);
       send(ch, CMD_RD, NUM_RANKS'(1 << rank), BANK_W'(bank), '0, COL_W'(cols[i % 4]));
-      checked = checked_bytes(k);
+      beat.check = 1;
+      beat.valid_bytes = '1;
       beat.what = $sformatf("burst RD r%0d b%0d row %0d col %0d", rank, bank, row, cols[i % 4]);
-      beat.check = checked[15:0] != '0;
-      beat.valid_bytes = checked[15:0];
       beat.cycle = edge_n + int'(t.rddata_en) + int'(t.rdlat);
       beat.data = mem[k][127:0];
       rd_exp_q[ch].push_back(beat);
-      beat.check = checked[31:16] != '0;
-      beat.valid_bytes = checked[31:16];
       beat.cycle = edge_n + int'(t.rddata_en) + 1 + int'(t.rdlat);
       beat.data = mem[k][255:128];
       rd_exp_q[ch].push_back(beat);
@@ -436,7 +405,6 @@ module trn_tb_mc
       wr_q[ch].push_back(beat);
       if (!mem.exists(k)) written_keys[ch].push_back(k);
       mem[k] = chunk;
-      stored(ch, rank, k, '1);
       writes_done++;
       last_cas = edge_n;
       wait_cycles(int'(t.ccd) - 1);
@@ -536,7 +504,6 @@ module trn_tb_mc
         wr_q[ch].push_back(beat);
         if (!mem.exists(k)) written_keys[ch].push_back(k);
         mem[k] = chunk;
-        stored(ch, 0, k, '1);
         writes_done++;
         last_cas = edge_n;
         wait_cycles(int'(t.ccd) - 1);
@@ -557,18 +524,14 @@ module trn_tb_mc
 
         if (stream_reads) begin
           rd_beat_t beat;
-          logic [CHUNK_W/8-1:0] checked;
           k = key(ch, 0, bank, row, cols[i % 4]);
           send(ch, CMD_RD, NUM_RANKS'(1), BANK_W'(bank), '0, COL_W'(cols[i % 4]));
-          checked = checked_bytes(k);
+          beat.check = 1;
+          beat.valid_bytes = '1;
           beat.what = $sformatf("stream RD b%0d row %0d col %0d", bank, row, cols[i % 4]);
-          beat.check = checked[15:0] != '0;
-          beat.valid_bytes = checked[15:0];
           beat.cycle = edge_n + int'(t.rddata_en) + int'(t.rdlat);
           beat.data = mem[k][127:0];
           rd_exp_q[ch].push_back(beat);
-          beat.check = checked[31:16] != '0;
-          beat.valid_bytes = checked[31:16];
           beat.cycle = edge_n + int'(t.rddata_en) + 1 + int'(t.rdlat);
           beat.data = mem[k][255:128];
           rd_exp_q[ch].push_back(beat);
@@ -589,7 +552,6 @@ module trn_tb_mc
           wr_q[ch].push_back(beat);
           if (!mem.exists(k)) written_keys[ch].push_back(k);
           mem[k] = chunk;
-          stored(ch, 0, k, '1);
           writes_done++;
         end
         last_cas = edge_n;
