@@ -145,7 +145,8 @@ the debt raises it as specified.
 
 Twenty-four rows of ``dv/tests/list.txt`` run every combination, 2,000 transactions each, two rows run
 ``regress_write_stream`` in per-bank refresh mode, and two rows run ``regress_hp_all_bank`` and
-``regress_hp_all_bank_refab`` (see `High-priority bound`_). ``make regress`` runs seeds 1 to 200 (``SEEDS``)
+``regress_hp_all_bank_refab`` (see `High-priority bound`_). One more row runs seed 12 of ``make regress``
+(``regress`` 12, per-bank refresh with the bound decided). ``make regress`` runs seeds 1 to 200 (``SEEDS``)
 outside CI, ``JOBS`` at a time, and prints one line with the number of seeds that passed and the seeds that
 failed. Seed *n* runs combination *n* mod 24, so every combination gets eight or nine seeds. Its logs are in
 ``build/regress``. MR4 rate changes, PHY and controller updates and resets are left to their directed tests.
@@ -217,6 +218,17 @@ Test                               Content
                                    reads and writes open to other rows of bank 3 on both channels, and 40
                                    2 KB high-priority reads of one row of bank 3 from port 1, one at a time
                                    (``hp_2k_bank_conflict_latency``)
+``hp_long_read``                   per-bank refresh, the three ports keeping up to 64 best-effort reads and
+                                   writes of up to 16 beats open, ports 1 and 2 taking R 60 % of the time,
+                                   and eight 2 KB high-priority reads from port 0 at random addresses, 10 to
+                                   80 cycles apart (``hp_long_read_latency``)
+``hp_long_read_conflict``          per-bank refresh, every port keeping 24 one-chunk best-effort reads and
+                                   writes open to rows 1 to 8 of bank 3, and 40 2 KB high-priority reads of
+                                   row 0 of bank 3 from port 1, one at a time
+                                   (``hp_long_read_conflict_latency``). A read past the bound prints the
+                                   bank's commands during it.
+``hp_long_read_hits``              as ``hp_long_read_conflict``, with half of the best-effort accesses to the
+                                   high-priority reads' row (``hp_long_read_hits_latency``)
 ``phyupd_request_falls``           the PHY-update request dropped 1 to 6 cycles before the acknowledge of an
                                    idle controller would rise, and at random points under traffic. The
                                    acknowledge must not rise after a cycle with the request low.
@@ -308,7 +320,7 @@ Test                               Content
 
 A row whose arguments contain ``+SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
 of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
-once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``q_status_counts``,
+once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``hp_long_read_hits``, ``q_status_counts``,
 ``hp_same_id_older``, ``hp_same_id_slots``, ``hp_same_id_random``, ``hp_rready_held``,
 ``hp_marks_slot_cycle``, ``hp_stream_age_cap``, ``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``,
 ``hp_2k_mr4_rise``, ``hp_2k_hot_sp1``, ``hp_2k_hot_sp2``, ``hp_2k_warm_sp1``, ``hp_2k_warm_sp2`` and
@@ -365,8 +377,8 @@ model written from the training unit interface specification, never from the des
 model and its boot image. The command engine with its comparator, the eye finder, the code store, the mux, the
 tracker and the registers have unit testbenches. The unit's bench binds every checker of ``rtl/fly_trn_chk.f``,
 each unit testbench the checker of its unit, and the system bench the controller's checkers only. ``make test``
-runs the rows of ``dv/trn_tb/list.txt``, ``dv/sys_tb/list.txt`` and the ``trn_*``, ``trk_*`` and
-``trn_model_*`` rows of ``dv/unit/list.txt``.
+runs the rows of ``dv/trn_tb/list.txt``, which holds the unit's bench, unit testbench and model rows, and of
+``dv/sys_tb/list.txt``.
 
 Tests
 ~~~~~
@@ -488,12 +500,11 @@ Test                                         Content
                                              offset of D before the round or of the round's own measurement,
                                              and no OSC_LIMIT is raised
 ``trn_sr_step``, ``trn_sr_step_narrow``      a step of tDQS2DQ beyond ``OSC_LIMIT`` during a long self-refresh,
-                                             with the codes after the confirming round and writes throughout
-                                             (T7). Data written to the stepped rank before the confirming round
-                                             is not checked, because its codes may lag the step by more than
-                                             the eye's margin. The second row runs channel model seed
-                                             3268017440, whose write eyes at the trained Vref are at their
-                                             floor (14 to 18 codes) and fail such a write
+                                             with the codes after the confirming round and writes throughout,
+                                             their data checked (T7). The second row runs channel model seed
+                                             3268017440, whose write eyes at the trained Vref are at their floor
+                                             (14 to 18 codes), so a write to the stepped rank before the
+                                             confirming round, whose codes lag the step, can lose its data
 ``trn_reset_reads``                          a reset of the unit with its reads in flight at set point 2 and
                                              controller reads issued as soon as the window ends (T8)
 ``trn_reset_sr``                             a reset of the unit while one rank is in self-refresh, and SRE and
@@ -536,9 +547,10 @@ Rows                                         Content
                                              timeouts, reset, halts in mid-point and random operations
 ``trn_eye_*``                                the eye finder with single and equal runs, runs at the sweep end,
                                              minimum width, never passing, CA, CA results kept for the CS sweep,
-                                             edges early, missing and saturated, Vref choice, code step, read
-                                             DQS split, abort before and while the results are written, reset
-                                             and random steps, each against a reference function
+                                             a CS sweep cut while it writes, an abort in the last two cycles of
+                                             a kept CA sweep, edges early, missing and saturated, Vref choice,
+                                             code step, read DQS split, abort before and while the results are
+                                             written, reset and random steps, each against a reference function
 ``trn_store_*``                              the code store's fill, bursts of writes, random writers, window and
                                              trial codes against a byte image of the RAM and active registers,
                                              resets, offsets and clamps, references, read steps and moves, loads
