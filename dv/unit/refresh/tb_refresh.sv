@@ -1180,6 +1180,133 @@ module tb_refresh;
     check(overdue_count == 0, "no overdue at the reset limit");
   endtask
 
+  // two ranks, set point 0 timing, each with a held row on bank 7
+  // The stand-in issues a REFpb no earlier than tRC after its bank's last ACT, tRP after the
+  // request and pbr2pbr after the rank's last REFpb, and the read opens a new row of its bank in
+  // the cycle that bank's REFpb is first requested, before a scheduler would block it.
+  task automatic run_hp_row_ranks(bit with_rows, int interval, bit two_ranks, output int most[NUM_RANKS]);
+    int now;
+    int start;
+    int ready_at;
+    int last_act[NUM_RANKS][NUM_BANKS];
+    int last_refpb[NUM_RANKS];
+    int reopen_at[NUM_RANKS];
+    int seen_pb[NUM_RANKS];
+    int seen_last[NUM_RANKS];
+    int key;
+    int pending_act[$];
+    reset_dut();
+    cfg_if.cfg.ref_per_bank = 1'b1;
+    cfg_if.cfg.two_ranks    = two_ranks;
+    cfg_if.cfg.postpone_max = 4'd4;
+    cfg_if.tim.rcd          = 8'd10;
+    cfg_if.tim.rp_pb        = 8'd10;
+    cfg_if.tim.ras          = 8'd23;
+    cfg_if.tim.rc           = 8'd33;
+    cfg_if.tim.wtp          = 8'd16;
+    cfg_if.tim.pbr2pbr      = 8'd48;
+    cfg_if.tim.rfc_pb       = 10'd75;
+    cfg_if.tim.d_rcd        = 4'd1;
+    cfg_if.tim.d_ras        = 4'd1;
+    cfg_if.tim.d_rp         = 4'd1;
+    cfg_if.tim.d_rc         = 4'd1;
+    cfg_if.tim.refi_pb      = 16'(interval);
+    banks_busy = '1;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      banks_hp[r][7] = with_rows;
+      last_refpb[r]  = -1000;
+      reopen_at[r]   = with_rows ? 4 : -1;
+      seen_pb[r]     = 0;
+      seen_last[r]   = 0;
+      most[r]        = 0;
+      for (int b = 0; b < NUM_BANKS; b++) last_act[r][b] = -1000;
+    end
+    start_traffic();
+    key = -1;
+    start = 0;
+    for (now = 0; now < interval * 80; now++) begin
+      cycles(1);
+      script_valid = 1'b0;
+
+      // issued REFpbs
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        int total;
+        total = 0;
+        for (int b = 0; b < NUM_BANKS; b++) total += refpb_count[r][b];
+        if (total != seen_pb[r]) begin
+          seen_pb[r]    = total;
+          last_refpb[r] = now;
+        end
+        if (refpb_count[r][7] != seen_last[r]) begin
+          seen_last[r] = refpb_count[r][7];
+          if (with_rows) reopen_at[r] = now + 20;
+        end
+        if (debt_exact(r) > most[r]) begin
+          most[r] = debt_exact(r);
+          if (most[r] > 8) $display("cycle %0d: rank %0d debt %0d", now, r, most[r]);
+        end
+      end
+
+      // the read's row
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (now == reopen_at[r]) pending_act.push_back(r);
+      end
+      if (ref_if.req_valid && ref_if.req_forced && (ref_if.req_cmd == CMD_REFPB)) begin
+        if (key != int'(ref_if.req_rank) * NUM_BANKS + int'(ref_if.req_bank)) begin
+          key   = int'(ref_if.req_rank) * NUM_BANKS + int'(ref_if.req_bank);
+          start = now;
+          if (with_rows && (ref_if.req_bank == 7) && (debt_exact(int'(ref_if.req_rank)) >= 8)) begin
+            $display("cycle %0d: forced REFpb of rank %0d bank 7 requested at debt %0d, timer %0d", now,
+                     ref_if.req_rank, debt_exact(int'(ref_if.req_rank)), int'(dut.g_rank[0].u_rank.timer_q));
+          end
+          if (with_rows && (ref_if.req_bank == 7)) pending_act.push_back(int'(ref_if.req_rank));
+        end
+      end else begin
+        key = -1;
+      end
+      if (pending_act.size() > 0) begin
+        int r;
+        r = pending_act.pop_front();
+        script_valid = 1'b1;
+        script_cmd   = make_cmd(CMD_ACT, r, 7);
+        last_act[r][7] = now;
+      end
+
+      // scheduler stand-in
+      hold_ack = 1'b0;
+      if (key >= 0) begin
+        int r;
+        int b;
+        r = key / NUM_BANKS;
+        b = key % NUM_BANKS;
+        ready_at = start + 4 + 11;
+        if (last_act[r][b] + 35 > ready_at) ready_at = last_act[r][b] + 35;
+        if (last_refpb[r] + 48 > ready_at) ready_at = last_refpb[r] + 48;
+        hold_ack = (now < ready_at);
+      end
+    end
+    script_valid = 1'b0;
+    hold_ack     = 1'b0;
+    banks_busy   = '0;
+    banks_hp     = '0;
+  endtask
+
+  task automatic test_hp_row_ranks();
+    int most[NUM_RANKS];
+    $display("-- held rows on two ranks at an interval shorter than P");
+    run_hp_row_ranks(1'b0, 65, 1'b1, most);
+    check(most[0] <= 5 && most[1] <= 5, $sformatf(
+          "without held rows the debt stays near the postpone limit of 4 (reached %0d, %0d)", most[0], most[1]));
+    run_hp_row_ranks(1'b1, 65, 1'b0, most);
+    check(most[0] <= 8, $sformatf("one rank with a held row keeps the limit of 8 (reached %0d)", most[0]));
+    run_hp_row_ranks(1'b1, 260, 1'b1, most);
+    check(most[0] <= 8 && most[1] <= 8, $sformatf(
+          "two ranks with held rows at x1 keep the limit of 8 (reached %0d, %0d)", most[0], most[1]));
+    run_hp_row_ranks(1'b1, 65, 1'b1, most);
+    check(most[0] <= 8 && most[1] <= 8, $sformatf(
+          "two ranks with held rows at x0.25 keep the limit of 8 (reached %0d, %0d)", most[0], most[1]));
+  endtask
+
   initial begin
     string test;
     errors = 0;
@@ -1213,6 +1340,7 @@ module tb_refresh;
       "refresh_hp_defer": test_hp_defer();
       "refresh_hp_excess": test_hp_excess();
       "refresh_hp_row_pb": test_hp_row_pb();
+      "refresh_hp_row_ranks": test_hp_row_ranks();
       "refresh_all": begin
         test_idle_all_bank();
         test_postpone();
