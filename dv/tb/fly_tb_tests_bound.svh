@@ -46,16 +46,7 @@ task automatic test_hp_2k_mr4_rise();
 
   rows_mr4_all(3);
   reg_write(REG_REF, 32'h0004_0028);
-
-  regress_cmd_log_on = 1;
-  bg_run = 1;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    fork
-      automatic int port = p;
-      marks_bank3_load(port);
-    join_none
-  end
-  repeat (600) @(posedge clk);
+  rows_load();
 
   worst = 0;
   misses = 0;

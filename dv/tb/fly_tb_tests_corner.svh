@@ -66,12 +66,12 @@ task automatic test_hp_2k_bank_conflict();
   worst = 0;
   for (int n = 0; n < 40; n++) begin
     hp_read(1, hp_addr, 127, 12 + n % 4, one);
-    if (one > unloaded + hp_slack()) $display("%0d: 2 KB high-priority read took %0d cycles", cycle, one);
+    if (one > unloaded + regress_slack(0)) $display("%0d: 2 KB high-priority read took %0d cycles", cycle, one);
     if (one > worst) worst = one;
     repeat ($urandom_range(10, 80)) @(posedge clk);
   end
   background_stop();
-  figure("hp_2k_bank_conflict_latency", worst, unloaded + hp_slack());
+  figure("hp_2k_bank_conflict_latency", worst, unloaded + regress_slack(0));
 endtask
 
 // the phy drops its update request a few cycles before the acknowledge would rise

@@ -1,18 +1,10 @@
 localparam logic [AXI_ADDR_W-1:0] HP_BASE = 34'h0020_0000;
 localparam longint HP_SPAN = 32768;
 
-function automatic longint hp_slack();
-  return longint'(tim_bank[0].rc) + longint'(tim_bank[0].rfc_pb) + 16;
-endfunction
-
 // per-bank refresh, as the bound is stated for it
 task automatic hp_setup();
-  bring_up(0);
-  reg_write(REG_DEV, 32'h0000_1004);
-  dev_cfg.ref_per_bank = 1;
-  reg_write(REG_CTRL, 32'h1);
+  marks_setup();
   prefill(HP_BASE, HP_SPAN);
-  set_pacing(100, 100, 100);
 endtask
 
 task automatic hp_read(input int port, input logic [AXI_ADDR_W-1:0] addr, input int len, input int id,
@@ -60,12 +52,12 @@ task automatic hp_under_load(input string name, input int len, input int count, 
     logic [AXI_ADDR_W-1:0] a;
     a = hp_random_addr(len);
     hp_read(0, a, len, 12 + n % 4, one);
-    if (one > unloaded + hp_slack()) $display("%0d: high-priority read of %h took %0d cycles", cycle, a, one);
+    if (one > unloaded + regress_slack(0)) $display("%0d: high-priority read of %h took %0d cycles", cycle, a, one);
     if (one > worst) worst = one;
     repeat ($urandom_range(10, 80)) @(posedge clk);
   end
   background_stop();
-  figure(name, worst, unloaded + hp_slack());
+  figure(name, worst, unloaded + regress_slack(0));
 endtask
 
 task automatic test_hp_latency();
@@ -126,7 +118,7 @@ task automatic hp_long_read_bank(input string name, input int hit_pct);
     send(t);
     wait_txn(t);
     one = t.done ? t.done_cycle - t.accept_cycle : 100000;
-    if (one > unloaded + hp_slack()) begin
+    if (one > unloaded + regress_slack(0)) begin
       $display("%0d: high-priority read %0d accepted at %0d took %0d cycles, commands%s", cycle, n, t.accept_cycle,
                one, marks_bank3_commands(t));
     end
@@ -134,7 +126,7 @@ task automatic hp_long_read_bank(input string name, input int hit_pct);
   end
   regress_cmd_log_on = 0;
   background_stop();
-  figure(name, worst, unloaded + hp_slack());
+  figure(name, worst, unloaded + regress_slack(0));
 endtask
 
 task automatic test_hp_long_read_conflict();
@@ -166,7 +158,7 @@ task automatic hp_after_write(input string name, input bit full);
     repeat ($urandom_range(10, 60)) @(posedge clk);
   end
   background_stop();
-  figure(name, worst, unloaded + hp_slack());
+  figure(name, worst, unloaded + regress_slack(0));
 endtask
 
 task automatic test_hp_raw_partial();
@@ -197,7 +189,7 @@ task automatic test_hp_blocked_be_lane();
     if (one > worst) worst = one;
     wait_done();
   end
-  figure("hp_blocked_be_lane_latency", worst, unloaded + hp_slack());
+  figure("hp_blocked_be_lane_latency", worst, unloaded + regress_slack(0));
 endtask
 
 // other ports stream row hits to one bank while a high-priority read needs another row there
@@ -227,7 +219,7 @@ task automatic test_hp_row_conflict();
     repeat (50) @(posedge clk);
   end
   background_stop();
-  figure("hp_row_conflict_latency", worst, unloaded + hp_slack());
+  figure("hp_row_conflict_latency", worst, unloaded + regress_slack(0));
 endtask
 
 // high-priority read behind a partial write that waits on a best-effort read of the same chunk
@@ -254,7 +246,7 @@ task automatic test_hp_promote_chain();
     repeat (40) @(posedge clk);
   end
   background_stop();
-  figure("hp_promote_chain_latency", worst, unloaded + hp_slack());
+  figure("hp_promote_chain_latency", worst, unloaded + regress_slack(0));
 endtask
 
 // a steady high-priority stream must not starve best-effort writes
@@ -312,5 +304,5 @@ task automatic test_hp_id_blocked();
     wait_txn(slow);
   end
   background_stop();
-  figure("hp_id_blocked_latency", worst, unloaded + hp_slack());
+  figure("hp_id_blocked_latency", worst, unloaded + regress_slack(0));
 endtask

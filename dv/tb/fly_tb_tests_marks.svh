@@ -388,12 +388,12 @@ function automatic string marks_bank3_commands(fly_tb_txn t);
   return seen;
 endfunction
 
-// rows 0x40 to 0x47 of bank 3, at the given set point, and the same 2 KB read on the idle controller, the
-// best of three
-task automatic rows_setup(input int sp, output longint unloaded);
+// rows of bank 3 from 0x40 on (0x40 to 0x47 by default), at the given set point, and the same 2 KB read on the
+// idle controller, the best of three
+task automatic rows_setup(input int sp, output longint unloaded, input int rows = MARKS_HP_ROWS);
   longint one;
   marks_setup();
-  for (int r = 0; r < MARKS_HP_ROWS; r++) begin
+  for (int r = 0; r < rows; r++) begin
     marks_expect_loc(bank_row_addr(3, MARKS_HP_ROW0 + r), 3, MARKS_HP_ROW0 + r, 0);
     prefill(bank_row_addr(3, MARKS_HP_ROW0 + r), 4096);
   end
@@ -420,6 +420,19 @@ function automatic void rows_mr4_all(int code);
   mr4_code = {NUM_RANKS * 2{8'(code)}};
 endfunction
 
+// best-effort load of bank 3 from every port, with the command log on
+task automatic rows_load();
+  regress_cmd_log_on = 1;
+  bg_run = 1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    fork
+      automatic int port = p;
+      marks_bank3_load(port);
+    join_none
+  end
+  repeat (600) @(posedge clk);
+endtask
+
 task automatic test_hp_2k_rows_refresh(input int mr4_default = -1, input int sp = 0,
                                        input string name = "hp_2k_rows_refresh");
   int count;
@@ -441,15 +454,7 @@ task automatic test_hp_2k_rows_refresh(input int mr4_default = -1, input int sp 
     reg_write(REG_REF, 32'h0004_0028);
   end
 
-  regress_cmd_log_on = 1;
-  bg_run = 1;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    fork
-      automatic int port = p;
-      marks_bank3_load(port);
-    join_none
-  end
-  repeat (600) @(posedge clk);
+  rows_load();
   worst = 0;
   misses = 0;
   for (int n = 0; n < count; n++) begin
@@ -522,18 +527,7 @@ task automatic test_hp_2k_two_channel_refresh();
   int misses;
   watchdog_cycles = 100000;
   interval = longint'(tim_bank[0].refi_pb);
-  marks_setup();
-  marks_expect_loc(bank_row_addr(3, MARKS_HP_ROW0), 3, MARKS_HP_ROW0, 0);
-  prefill(bank_row_addr(3, MARKS_HP_ROW0), 4096);
-
-  // the same read on the idle controller, the best of three
-  unloaded = 100000;
-  for (int n = 0; n < 3; n++) begin
-    repeat (300) @(posedge clk);
-    hp_read(1, bank_row_addr(3, MARKS_HP_ROW0), 127, 12 + n, one);
-    if (one < unloaded) unloaded = one;
-  end
-  $display("unloaded 2 KB high-priority read: %0d cycles", unloaded);
+  rows_setup(0, unloaded, 1);
 
   // channel 0 keeps other rows of bank 3 busy, so bank 3 is the last of each of its rounds
   regress_cmd_log_on = 1;
@@ -594,7 +588,7 @@ task automatic test_hp_2k_two_channel_refresh();
     send(t);
     wait_txn(t);
     one = t.done ? t.done_cycle - t.accept_cycle : 100000;
-    if (one > unloaded + hp_slack()) begin
+    if (one > unloaded + regress_slack(0)) begin
       misses++;
       $display("%0d: 2 KB high-priority read accepted at %0d took %0d cycles, commands%s", cycle, t.accept_cycle,
                one, marks_bank3_commands(t));
@@ -605,7 +599,7 @@ task automatic test_hp_2k_two_channel_refresh();
   background_stop();
   regress_cmd_log_on = 0;
   $display("%0d of %0d reads past the bound", misses, ROUNDS);
-  figure("hp_2k_two_channel_refresh_latency", worst, unloaded + hp_slack());
+  figure("hp_2k_two_channel_refresh_latency", worst, unloaded + regress_slack(0));
 endtask
 
 task automatic run_test_marks(input string name, output bit found);

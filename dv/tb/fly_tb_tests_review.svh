@@ -86,7 +86,7 @@ task automatic test_ar_outstanding_hp();
                                            AR_DEPTH));
   wait_done();
   latency = hp[0].done ? hp[0].done_cycle - hp[0].accept_cycle : 100000;
-  figure("ar_outstanding_hp_latency", latency, unloaded + hp_slack());
+  figure("ar_outstanding_hp_latency", latency, unloaded + regress_slack(0));
 endtask
 
 // script words that a script may not issue
