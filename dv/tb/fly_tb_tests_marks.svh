@@ -143,6 +143,50 @@ task automatic test_hp_marks_slot_cycle();
   marks_wait(txns, MARKS_HANG_LIMIT);
 endtask
 
+// queued with traffic off after the rows are written, as in hp_marks_slot_cycle, but with the read without marks
+// younger than the 2 KB read. Port 1 marks bank 1 on channel 0 with two 2 KB reads of its own. On port 0 a
+// best-effort read of bank 1 with ID 7 and ten one-chunk reads of ID 7 that fill the best-effort slots of
+// channel 1 go first. A three-chunk high-priority read of ID 3 is then followed at once by a 2 KB high-priority
+// read of ID 3 on bank 1, which is given marks, and by a high-priority read of ID 7 on bank 2, which is given
+// none. The lane takes the ID 7 read first, in the cycle the three-chunk read ends its split, because the 2 KB
+// read's split order is set only at the next edge.
+task automatic test_hp_marks_younger_slots();
+  fly_tb_txn txns[$];
+  fly_tb_txn older;
+  watchdog_cycles = 100000;
+  marks_setup();
+  for (int r = 0; r < MARKS_BE_SLOTS; r++) begin
+    marks_expect_loc(bank_row_addr(2, r, 32), 2, r, 1);
+    prefill(bank_row_addr(2, r), 4096);
+  end
+  marks_expect_loc(bank_row_addr(1, 'h200), 1, 'h200, 0);
+  marks_expect_loc(bank_row_addr(1, 'h40), 1, 'h40, 0);
+  marks_expect_loc(bank_row_addr(3, 'h20), 3, 'h20, 0);
+  prefill(bank_row_addr(1, 'h200), 4096);
+  prefill(bank_row_addr(1, 'h40), 4096);
+  prefill(bank_row_addr(2, 'h10), 4096);
+  prefill(bank_row_addr(3, 'h20), 4096);
+  repeat (300) @(posedge clk);
+  reg_write(REG_CTRL, 32'h0);
+  txns.push_back(make(1, 0, bank_row_addr(1, 'h40), 127, 4, BURST_INCR, 0, 15));
+  txns.push_back(make(1, 0, bank_row_addr(1, 'h40), 127, 4, BURST_INCR, 0, 15));
+  txns.push_back(make(0, 0, bank_row_addr(1, 'h200), 1, 4, BURST_INCR, 7, 0));
+  for (int n = 0; n < MARKS_BE_SLOTS; n++) txns.push_back(make(0, 0, bank_row_addr(2, n, 32), 1, 4, BURST_INCR, 7, 0));
+
+  // the best-effort split ends before the three-chunk read arrives
+  older = make(0, 0, bank_row_addr(3, 'h20), 5, 4, BURST_INCR, 3, 15);
+  older.delay = 40;
+  txns.push_back(older);
+  txns.push_back(make(0, 0, bank_row_addr(1, 'h40), 127, 4, BURST_INCR, 3, 15));
+  txns.push_back(make(0, 0, bank_row_addr(2, 'h10, 32), 23, 4, BURST_INCR, 7, 15));
+  foreach (txns[i]) send(txns[i]);
+
+  while (txns[txns.size() - 1].accept_cycle == 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  reg_write(REG_CTRL, 32'h1);
+  marks_wait(txns, MARKS_HANG_LIMIT);
+endtask
+
 // port 0 sends 24 2 KB high-priority reads of one row at once, and port 1 then reads another row of the bank.
 // Over AGE_CAP the best-effort read goes ahead of the stream after the age escape's 16 high-priority CAS, so it
 // must complete within two AGE_CAP of its handshake, as in hp_rready_held.
@@ -610,6 +654,7 @@ task automatic run_test_marks(input string name, output bit found);
     "hp_same_id_random": test_hp_same_id_random();
     "hp_rready_held": test_hp_rready_held();
     "hp_marks_slot_cycle": test_hp_marks_slot_cycle();
+    "hp_marks_younger_slots": test_hp_marks_younger_slots();
     "hp_stream_age_cap": test_hp_stream_age_cap();
     "hp_2k_rows_refresh": test_hp_2k_rows_refresh();
     "hp_2k_rows_refresh_hot": test_hp_2k_rows_refresh(5);
