@@ -157,9 +157,12 @@ their data waits for R. The front end therefore gives each read a mark flag at i
 high-priority read gets it unless its port holds an older read without it that has the same ID or is high
 priority. Best-effort reads have no flag. The ID term breaks the wait by per-ID order on R. The class term
 covers an older high-priority read without marks, which can hold every high-priority slot of a channel while
-its data waits by ID order for a best-effort read that the new burst's marks hold. With both terms a marked
-burst waits only for slots of best-effort reads, which cannot take those kept for the class, of older marked
-reads, whose data waits on nothing best effort, and of its own chunks. The AR table keeps, per ID and for the
+its data waits by ID order for a best-effort read that the new burst's marks hold. The high-priority lane does
+not always split in age order, because a burst whose ID order is released in the cycle its lane frees is not a
+candidate until the next, so a younger read of another ID can be split first. A burst taken from the table
+therefore also drops its flag if a high-priority read without the flag is held at that moment. With these
+terms a marked burst waits only for slots of best-effort reads, which cannot take those kept for the class, of
+older or earlier split marked reads, whose data waits on nothing best effort, and of its own chunks. The AR table keeps, per ID and for the
 high-priority class, whether a read without the flag is held, registered from the table's next state, so the
 AR decision reads only a flop selected by ``arid``, as the split order does.
 

@@ -286,7 +286,9 @@ A high-priority read keeps the banks that it has entered. From the entry of its 
 its last chunk has entered a channel queue, best-effort ACTs and PREs to that bank wait, over-age ones
 included, also while none of the read's chunks is queued. A high-priority read is given no banks to keep if,
 at its AR handshake, its port holds an older read that was given none and either has the same ID or is high
-priority. Best-effort reads are given none. A read also stops keeping its banks, and keeps no more, from the
+priority. It may also be given none if, after its handshake and before every older read of its port that has
+the same ID or is high priority has completed, its port accepts a high-priority read that is given none.
+Best-effort reads are given none. A read also stops keeping its banks, and keeps no more, from the
 fourth cycle after any cycle from its AR handshake on in which its port has ``s_axi_rvalid`` high and
 ``s_axi_rready`` low. Such a read still counts as given banks for the reads after it.
 

@@ -275,6 +275,12 @@ Test                               Content
                                    15 from channel 1, and 2 KB of bank 1 row 0x40 with ID 3 and ``arqos``
                                    15. Once ``TRAFFIC_EN`` is set every read must complete within 4,000
                                    cycles of its handshake, in per-ID order.
+``hp_marks_younger_slots``         as ``hp_marks_slot_cycle``, with port 1 keeping bank 1 busy with two 2 KB
+                                   high-priority reads, and on port 0 a three-chunk high-priority read of
+                                   ID 3 on bank 3 followed at once by the 2 KB read of ID 3 on bank 1 and a
+                                   24-beat high-priority read of ID 7 on bank 2, so that the younger ID 7
+                                   read, given no banks, is split before the 2 KB read. Every read must
+                                   complete within 4,000 cycles of its handshake, in per-ID order.
 ``hp_stream_age_cap``              per-bank refresh, port 0 sends 24 2 KB high-priority reads of bank 1 row
                                    0x40 at once, and 30 cycles later port 1 reads one chunk of row 0x200.
                                    That read must complete within 2 x ``AGE_CAP`` of its handshake, as in
@@ -322,7 +328,7 @@ A row whose arguments contain ``+SIZES=pnr`` runs the bench on a copy of the RTL
 of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
 once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``hp_long_read_hits``, ``q_status_counts``,
 ``hp_same_id_older``, ``hp_same_id_slots``, ``hp_same_id_random``, ``hp_rready_held``,
-``hp_marks_slot_cycle``, ``hp_stream_age_cap``, ``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``,
+``hp_marks_slot_cycle``, ``hp_marks_younger_slots``, ``hp_stream_age_cap``, ``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``,
 ``hp_2k_mr4_rise``, ``hp_2k_hot_sp1``, ``hp_2k_hot_sp2``, ``hp_2k_warm_sp1``, ``hp_2k_warm_sp2`` and
 ``hp_2k_two_channel_refresh`` run at both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example
 ``ONLY='hp_2k_bank_conflict(@pnr)?'``.

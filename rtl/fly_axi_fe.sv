@@ -74,6 +74,7 @@ module fly_axi_fe
   logic [  AR_IDX_W-1:0]                                     ar_idx;
   logic                                                      ar_split_free;
   logic                                                      ar_mark;
+  logic                                                      hp_unmarked;
   logic                                                      r_stall;
 
   logic [AR_ENTRIES-1:0][          AXI_ID_W-1:0]             ent_id;
@@ -209,6 +210,7 @@ module fly_axi_fe
     .ar_idx       (ar_idx),
     .ar_split_free(ar_split_free),
     .ar_mark      (ar_mark),
+    .hp_unmarked  (hp_unmarked),
     .r_stall      (r_stall),
     .ent_id       (ent_id),
     .ent_addr     (ent_addr),
@@ -270,6 +272,7 @@ module fly_axi_fe
       .new_wrap_mask (ar_wrap_mask),
       .new_split_free(ar_split_free),
       .new_mark      (ar_mark),
+      .hp_unmarked   (hp_unmarked),
       .r_stall       (r_stall),
       .slot_ok       (slot_ok[l]),
       .slot_idx      (slot_idx[l]),

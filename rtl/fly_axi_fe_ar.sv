@@ -21,6 +21,7 @@ module fly_axi_fe_ar
   output logic [  AR_IDX_W-1:0] ar_idx,
   output logic                  ar_split_free,
   output logic                  ar_mark,
+  output logic                  hp_unmarked,
 
   // r stalled in the previous cycle
   input logic r_stall,
@@ -85,7 +86,6 @@ module fly_axi_fe_ar
   logic [AR_ENTRIES-1:0]                 free_hot;
   logic [AR_ENTRIES-1:0]                 unmarked;
   logic [       IDS-1:0]                 id_unmarked;
-  logic                                  hp_unmarked;
 
   logic [      SPAN-1:0][  AXI_ID_W-1:0] id_at;
   logic [      SPAN-1:0]                 link_at;

@@ -32,6 +32,9 @@ module fly_axi_fe_lane
   input logic                  new_split_free,
   input logic                  new_mark,
 
+  // a high-priority read without marks is in the table
+  input logic hp_unmarked,
+
   // r stalled in the previous cycle
   input logic r_stall,
 
@@ -220,12 +223,14 @@ module fly_axi_fe_lane
 
   // Marks are allowed for the burst being split and for the chunk in the register, each until
   // r stalls. The register may hold the last chunk of the previous burst, which stays the
-  // current one for the queues until that chunk enters.
+  // current one for the queues until that chunk enters. A burst taken from the table loses
+  // its marks if a high-priority read without them is waiting, since that read may have been
+  // taken ahead of it and hold the slots it needs.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       split_keep <= 1'b0;
     end else if (take) begin
-      split_keep <= (LANE != 0) && table_keep && !r_stall;
+      split_keep <= (LANE != 0) && table_keep && !hp_unmarked && !r_stall;
     end else if (lane_idle) begin
       split_keep <= (LANE != 0) && take_new && new_mark;
     end else if (r_stall) begin
