@@ -286,6 +286,51 @@ Test                               Content
                                    That read must complete within 2 x ``AGE_CAP`` of its handshake, as in
                                    ``hp_rready_held``, because past ``AGE_CAP`` it goes ahead of the stream
                                    after the 16 high-priority CAS of an age escape.
+``hp_rready_blip``                 per-bank refresh, rows written. Port 1 reads 2 KB of a row of bank 3 at
+                                   high priority and stalls R for exactly one cycle at its first, 65th or last
+                                   beat, with four one-chunk best-effort reads of other rows of the bank from
+                                   ports 0 and 2, which must complete within 2 x ``AGE_CAP`` of their
+                                   handshakes. The same stall is then repeated while ports 0 and 2 keep 16
+                                   one-chunk reads and writes each open to other rows of the bank, and three
+                                   more reads of the row follow, which must keep the bank and meet the bound
+                                   (``hp_rready_blip_latency``): a clean one, one with ``rready`` low only
+                                   before its first beat, and one during which port 0 stalls a beat of its
+                                   own.
+``hp_two_port_stall``              per-bank refresh. Ports 0 and 1 read 2 KB of two rows of one bank at high
+                                   priority in the same cycle, and port 1 holds ``rready`` low for 8 x
+                                   ``AGE_CAP`` from its handshake. Four one-chunk reads and two 16-beat writes
+                                   of other rows of the bank from port 2 must each complete within 2 x
+                                   ``AGE_CAP`` of their handshakes while R is held. Two rounds, on banks 5 and
+                                   6, then the traffic of ``hp_same_id_random`` (200 per port) with every port
+                                   taking R at a rate of 70 to 100 % that changes every 50 to 300 cycles.
+``hp_same_id_hp_none``             per-bank refresh, R always taken. Port 0 reads one beat of a bank with ID
+                                   12 as best effort, then with ``arqos`` 15 a read of ID 12 of the next bank,
+                                   2 KB of another row of the first bank with ID 12 and 2 KB of a third row
+                                   with ID 13, one to four cycles apart, so that each high-priority read is
+                                   given no banks. Port 1 reads one beat of each of the two 2 KB rows as best
+                                   effort in the same cycle. Eight rounds over banks 0 to 7 on both channels,
+                                   the middle read one chunk in the first four and 2 KB in the others, and the
+                                   odd rounds with the best-effort slots filled first as in
+                                   ``hp_same_id_slots``. Each read must complete within 4,000 cycles of its
+                                   handshake, in per-ID order.
+``hp_marks_writes``                per-bank refresh. Ports 1 and 2 keep one-chunk best-effort reads of one row
+                                   of bank 6 open, and port 2 writes other rows of the bank. Port 0 writes a
+                                   chunk of another row with half its strobes, and once its B is in reads 2 KB
+                                   of that row at high priority (six chunk positions), then the chunk alone
+                                   and two written chunks (four positions each). Each read must return the
+                                   written bytes within 4,000 cycles. Port 1 then keeps two 2 KB high-priority
+                                   reads of bank 6 open back to back while port 2 keeps 16 16-beat writes of
+                                   other rows of the bank open, and 16 one-chunk writes of bank 1 from port 0,
+                                   100 cycles apart, must each get their B within 2 x ``AGE_CAP`` of their
+                                   handshakes.
+``hp_marks_switch``                per-bank refresh. Port 1 reads 2 KB of bank 2 at high priority, one read at
+                                   a time and 50 to 150 cycles apart, while ports 0 and 2 keep eight one-chunk
+                                   best-effort reads and writes each open to other rows of the bank. Twenty
+                                   cycles after the handshake of a high-priority read, switches go to set
+                                   points 1, 0, 2 and 0, alternately from ``SEQ_CTRL.FC_REQ`` and the request
+                                   port, and after each switch ``SR_REQ`` of rank 0 is set for 400 cycles. No
+                                   switch may abort, and every transaction must complete within 6,000 cycles
+                                   of its handshake.
 ``hp_2k_rows_refresh``             per-bank refresh, every port keeping 24 one-chunk best-effort reads and
                                    writes with IDs 0 to 11 open to random rows of bank 3 other than 0x40 to
                                    0x47, and 80 2 KB high-priority reads (``+COUNT``) from port 1 of rows
@@ -326,11 +371,13 @@ Test                               Content
 
 A row whose arguments contain ``+SIZES=pnr`` runs the bench on a copy of the RTL with the reduced queue sizes
 of the layout (``syn/pnr/sizes.sh``), and is reported as *name*\ ``@pnr``. ``dv/run_tests.sh`` makes the copy
-once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``hp_long_read_hits``, ``q_status_counts``,
-``hp_same_id_older``, ``hp_same_id_slots``, ``hp_same_id_random``, ``hp_rready_held``,
-``hp_marks_slot_cycle``, ``hp_marks_younger_slots``, ``hp_stream_age_cap``, ``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``,
-``hp_2k_mr4_rise``, ``hp_2k_hot_sp1``, ``hp_2k_hot_sp2``, ``hp_2k_warm_sp1``, ``hp_2k_warm_sp2`` and
-``hp_2k_two_channel_refresh`` run at both sizes. ``ONLY``, a regular expression on the row names, limits a run to some rows, for example
+once in ``build/sizes_pnr`` before any row starts. ``hp_2k_bank_conflict``, ``hp_long_read_hits``,
+``q_status_counts``, ``hp_same_id_older``, ``hp_same_id_slots``, ``hp_same_id_random``, ``hp_rready_held``,
+``hp_marks_slot_cycle``, ``hp_marks_younger_slots``, ``hp_stream_age_cap``, ``hp_rready_blip``,
+``hp_two_port_stall``, ``hp_same_id_hp_none``, ``hp_marks_writes``, ``hp_marks_switch``,
+``hp_2k_rows_refresh``, ``hp_2k_rows_refresh_hot``, ``hp_2k_mr4_rise``, ``hp_2k_hot_sp1``, ``hp_2k_hot_sp2``,
+``hp_2k_warm_sp1``, ``hp_2k_warm_sp2`` and ``hp_2k_two_channel_refresh`` run at both sizes. ``ONLY``, a
+regular expression on the row names, limits a run to some rows, for example
 ``ONLY='hp_2k_bank_conflict(@pnr)?'``.
 
 Cover points

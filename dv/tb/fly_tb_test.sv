@@ -380,6 +380,7 @@ module fly_tb_test
   `include "fly_tb_tests_corner.svh"
   `include "fly_tb_tests_marks.svh"
   `include "fly_tb_tests_bound.svh"
+  `include "fly_tb_tests_keep.svh"
 
   // main
 

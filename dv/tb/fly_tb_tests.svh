@@ -740,6 +740,7 @@ task automatic run_test(string name);
       if (!found) run_test_corner(name, found);
       if (!found) run_test_marks(name, found);
       if (!found) run_test_bound(name, found);
+      if (!found) run_test_keep(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
