@@ -1059,6 +1059,18 @@ module tb_refresh;
     return left;
   endfunction
 
+  // a new round run until bank 3 is the last bank of rank 0 left, at a debt of 4 or more
+  task automatic wait_round_bank3(int limit);
+    int waited;
+    clear_counts();
+    waited = 0;
+    while (!(round_left_bank3() && (debt_exact(0) >= 4)) && (waited < limit)) begin
+      cycles(1);
+      waited++;
+    end
+    check(round_left_bank3(), "bank 3 left alone in the round");
+  endtask
+
   // cycles until rank 0 refreshes bank 3, with the highest debt seen on the way
   task automatic wait_bank3(int limit, output int waited, output int most, output int at_device);
     int count;
@@ -1107,13 +1119,7 @@ module tb_refresh;
     check_range(waited - at_device, room - 2, room + 4, "at 8 the wait ends when the REFpb has just room before the expiry");
 
     // the read leaves while the refresh waits
-    clear_counts();
-    waited = 0;
-    while (!(round_left_bank3() && (debt_exact(0) >= 4)) && (waited < interval * 24)) begin
-      cycles(1);
-      waited++;
-    end
-    check(round_left_bank3(), "bank 3 left alone in the round");
+    wait_round_bank3(interval * 24);
     banks_hp[0][3] = 1'b0;
     wait_bank3(interval * 4, waited, most, at_device);
     check_range(waited, 0, 4, "REFpb goes at once when the read has left");
@@ -1121,13 +1127,7 @@ module tb_refresh;
     // a precharge ends the hold
     banks_hp[0][3] = 1'b1;
     inject(CMD_ACT, 0, 3);
-    clear_counts();
-    waited = 0;
-    while (!(round_left_bank3() && (debt_exact(0) >= 4)) && (waited < interval * 24)) begin
-      cycles(1);
-      waited++;
-    end
-    check(round_left_bank3(), "bank 3 left alone in the round");
+    wait_round_bank3(interval * 24);
     inject(CMD_PRE, 0, 3);
     wait_bank3(interval * 4, waited, most, at_device);
     check_range(waited, 0, 4, "REFpb goes at once when the row is closed");
