@@ -7,7 +7,7 @@ microcoded sequencer that runs initialization, mode-register and frequency-chang
 
 The repository also holds a second top level, the PHY's training and drift-tracking unit (`fly_trn_top`,
 see [Training unit](#training-unit)). Its RTL, benches, proofs and mutants run in CI, and its layout, routed
-netlist equivalence and gate-level run pass. It is not released yet, because its line, branch and cover-point
+netlist equivalence and gate-level run passed when they were last run, outside CI. It is not released yet, because its line, branch and cover-point
 coverage is not measured (see [Known issues](#known-issues)).
 
 ```
@@ -86,7 +86,7 @@ Features:
 
 The ports and registers are specified in `doc/trn_interface.rst`, the design in `doc/trn_design.rst`, the
 models in `doc/models.rst`, the tests in `doc/testplan.rst` and the review in `doc/design_review.rst`. `make lint`,
-`make elab`, `make test` and `make formal` cover the training unit with the controller, and `make synth-trn`
+`make elab`, `make test` and `make formal` run on the training unit as well as on the controller, and `make synth-trn`
 synthesizes it.
 
 ## Build and test
@@ -99,8 +99,11 @@ make ci
 
 `make ci` runs `make tools lint elab`, then the simulation checks (`make test mutants formal`), the netlist
 checks (`make synth`, then `make equiv`) and `make coverage` side by side. The last CI run of `.ci/run` took
-74 minutes on an eight-core machine, set by `make coverage` and the simulation checks after it. CI aims at
-half an hour, which it misses.
+73 minutes on an eight-core machine, set by `make coverage` and the simulation checks after it. CI aims at
+half an hour, which it misses. That run failed in `make mutants`: m65 and m67 were not killed within the
+runner's 900 s wall-clock limit, because m67 makes an assertion fail in every cycle and wrote gigabytes of log,
+which slowed the machine. The simulator now ends a run at its 100th error (`tools/`), and run alone the two
+rows are killed in 60 s and 6 s.
 
 | Target | What it runs |
 |---|---|
@@ -135,7 +138,7 @@ place of tRFCpb and is met.
 | High-priority 2 KB read under load, the test plan's mixed load | 280 | 240 | met | `make test` (`hp_long_read`) |
 | High-priority 2 KB read under best-effort row conflicts on its own bank, one of them with half the load on its row, full and reduced sizes | 280, 280 | 262 and 275 at seed 1; 283 and 281 for seeds 4 and 22 of `hp_long_read_hits`, 301 and 291 for its seeds 2 and 22 at the reduced sizes | missed | `make test` (`hp_long_read_conflict`, `hp_long_read_hits`, `hp_long_read_hits@pnr`) |
 | High-priority 2 KB reads under 24 open best-effort accesses per port to other rows of their bank, 40 reads, full and reduced sizes | unloaded + tRC + tRFCpb + 16 = 280, 280 | 257, 262 | met | `make test` (`hp_2k_bank_conflict`, `hp_2k_bank_conflict@pnr`) |
-| High-priority 2 KB reads under best-effort reads and writes of all ports to random other rows of their bank, 80 reads a run, seeds 1 to 8 and the seeds that missed on the RTL before the lead-based per-bank rule (14, 27, 33, 38, 55, 77, 85; 9, 12, 26, 42, 81 at the reduced sizes) | 280, 280 | 265, 265 (also the worst of seeds 1 to 100 at each size) | met | `make test` (`hp_2k_rows_refresh`, `hp_2k_rows_refresh@pnr`) |
+| High-priority 2 KB reads under best-effort reads and writes of all ports to random other rows of their bank, 80 reads a run, seeds 1 to 8 and the seeds that missed on the RTL before the lead-based per-bank rule (14, 27, 33, 38, 55, 77, 85; 9, 12, 26, 42, 81 at the reduced sizes) | 280, 280 | 265, 265 (also the worst of seeds 1 to 100 at each size, run with the simulator of `make test` outside the list, on an earlier RTL of the same refresh rule) | met | `make test` (`hp_2k_rows_refresh`, `hp_2k_rows_refresh@pnr`) |
 | The same at the hottest MR4 rate (refresh interval x0.25), seeds 1 to 4 and 1 to 2 | 280, 280 | 321 (seed 4; seeds 1 to 3 at most 269), 269 | missed | `make test` (`hp_2k_rows_refresh_hot`, `hp_2k_rows_refresh_hot@pnr`) |
 | High-priority 2 KB reads under the same load, with an MR4 result that scales the refresh interval to x0.25 during each read, 40 reads a run, seeds 1 to 8 and 1 to 4 | 280, 280 | 268 (worst of seeds 1 to 8; under Verilator seeds 4 and 7 give 322 and 321), 353 (seed 2; seeds 1, 3 and 4 at most 268) | missed | `make test` (`hp_2k_mr4_rise`, `hp_2k_mr4_rise@pnr`) |
 | The hottest-rate load at set points 1 and 2 (refresh interval x0.25), seeds 1 and 2 and 1 | 217, 185 | set point 1: 233 (seed 1), 206 (seed 2, 224 under Verilator), 243 at the reduced sizes; set point 2: 175 (186 under Verilator), 178, 184 | missed | `make test` (`hp_2k_hot_sp1`, `hp_2k_hot_sp2` and their `@pnr` rows) |
@@ -143,6 +146,8 @@ place of tRFCpb and is met.
 | High-priority 2 KB reads lined up with the two channels' per-bank refresh rounds, one channel refreshing the read's bank before its ACT and the other due to force it during the read | 280, 280 | 248, 251 | met | `make test` (`hp_2k_two_channel_refresh`, `hp_2k_two_channel_refresh@pnr`) |
 | One-chunk best-effort reads of another port to the bank of a high-priority 2 KB read whose master holds R low, full and reduced sizes | 2 x `AGE_CAP` = 512, the test plan's reading of the age cap | 83 | met | `make test` (`hp_rready_held`, `hp_rready_held@pnr`) |
 | A best-effort read of a bank under a stream of 24 high-priority 2 KB reads of another row | 2 x `AGE_CAP` = 512, the test plan's reading of the age cap | 3,049, 3,081 | missed | `make test` (`hp_stream_age_cap`, `hp_stream_age_cap@pnr`) |
+| One-chunk writes of an idle bank while two high-priority 2 KB reads of another bank stay open back to back and another port writes other rows of that bank, full and reduced sizes | 2 x `AGE_CAP` = 512 | 2,178, 2,786 | missed | `make test` (`hp_marks_writes`, `hp_marks_writes@pnr`) |
+| High-priority 2 KB reads under best-effort load of their bank after a one-cycle R stall of an earlier read, with `rready` low before the first beat, or with another port stalling R, full and reduced sizes | 280, 280 | 186, 187 | met | `make test` (`hp_rready_blip`, `hp_rready_blip@pnr`) |
 | High-priority read, random regression, per-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 104, 58, 47 (worst of the 24 per-bank seeds of `SEEDS=48`, switches mixed in) | met | `make regress` |
 | High-priority read, random regression, all-bank refresh, set points 0, 1, 2 | 154, 91, 59 | 180, 101, 53 (worst of the 24 all-bank seeds of `SEEDS=48`; nine seeds past a limit), and 101 at set point 1 in `regress_hp_all_bank` | missed | `make regress`, `make test` (`regress_hp_all_bank`) |
 | High-priority read, random regression, all-bank refresh, bound of the specification (unloaded + tRC + tRFCab + 16), set points 0, 1, 2 | 229, 128, 78 | 180, 101, 53 (the same seeds and `regress_hp_all_bank_refab`) | met | `make regress`, `make test` (`regress_hp_all_bank_refab`) |
@@ -153,14 +158,15 @@ place of tRFCpb and is met.
 | Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 0.9 ps to spare beyond the 150 ps, at the synthesis's high effort | met | `make synth` |
-| Size |  | 433,484 cells, 84,937 registers, 62,419 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 64.4 ps to spare (handshakes), commands 274.0, write data 331.2, read data 647.1 | met | `make chain` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 17.9 ps (TNS 0), hold worst slack 8.2 ps, 272,356 cells without fill and taps, 35,024 um2, 62.3 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 4 ps to spare beyond the 150 ps, at the synthesis's high effort | met | `make synth` |
+| Size |  | 433,283 cells, 84,937 registers, 62,419 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 49.0 ps to spare (handshakes), commands 255.1, write data 274.0, read data 677.0 | met | `make chain` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 22.6 ps (TNS 0), hold worst slack 8.0 ps, 271,909 cells without fill and taps, 35,030 um2, 62.4 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
-high-priority read past the requirement's bound met one REFab of its own rank, and none met two. A read that
+high-priority read past the requirement's bound in the `make regress` seeds met one REFab of its own rank, and
+none met two. A read that
 arrives as a REFab issues waits tRFCab plus its unloaded latency, which is above that bound at set points 0
 and 1.
 
@@ -182,8 +188,8 @@ Measured on the same timing profile, with the channel model's eyes and drift (`d
 | --- | --- | --- | --- | --- |
 | Added cycles on the mission path, every group | 0 | 0 | met | `make test` (every `trn_*` and `sys_*` row) |
 | Bus ownership of a tracking round, both channels and ranks, set points 0, 1, 2 | guard + run time + tOSCO + 64 = 766, 415, 241 | 751, 389, 212 | met | `make test` (`trn_round_budgets`) |
-| The unit's own cycles in a frequency change, with a full write-back and the offsets of the load | 128 | 103 | met | `make test` (`trn_round_budgets`, `sys_*`) |
-| Write codes after a round's offsets are applied, from the model's write-eye centre | `OSC_THRESHOLD` + 1 codes | within 1 code (threshold 2), exact against the reference arithmetic | met | `make test` (`trn_track_accuracy`, `trn_osc_drift*`, `sys_*` `write_accuracy_*`) |
+| The unit's own cycles in a frequency change, with a full write-back and the offsets of the load | 128 | 103 | met | `make test` (`sys_*`) |
+| Write codes after a round's offsets are applied, from the model's write-eye centre | `OSC_THRESHOLD` + 1 codes | within 1 code (threshold 2), exact against the reference arithmetic | met | `make test` (`trn_track_accuracy`, `trn_osc_drift*`, and the `write_accuracy_*` figures of `sys_*`) |
 | Tracked codes at the first access after a switch, however far the idle set point drifted (100 ps of tDQS2DQ, tDQSCK drift with the read eyes), from the model's centres | write: `OSC_THRESHOLD` + 1 codes plus the drift since the last round; read DQS and gate: one code plus one loop step of the set point where they last stepped | write 1 code, read 4, gate 5 (`trn_track_accuracy`); write 1.5, read 6, gate 6 codes, each within its row's limit (`sys_random`, `sys_wr_offset`) | met | `make test` (`trn_track_accuracy`, `trn_idle_*`, `sys_random`, `sys_wr_offset`) |
 | Eye-mode codes against the model's eye centre, step of one code, eyes of 8 codes or more | one code | within one code | met | `make test` (`trn_train3_*`, `trn_vref`, `sys_train3`) |
 | Edge-mode codes against the model's edge plus the offset | one code | within one code | met | `make test` (`trn_edges`, `trn_train3_*`) |
@@ -203,13 +209,13 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
-| Unit and top-level tests | 508 rows are listed: the controller's 309 (35 of them on the reduced sizes of `make pnr`), the training unit's 181 bench, unit and model rows and the system bench's 18. On the final RTL `make test` was run as a whole: 497 rows passed and the 11 listed rows failed as listed. That run used the test bench before the set-point variants of the hot rows test were folded into `hp_2k_rows_refresh`, and six rows of those tests were run again after that change with the same figures (263, 262, 321, 233, 173 and 265) | `make test` |
-| Random regression | On the final RTL seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun | `make regress` |
-| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived, in the last full run. On the RTL before the last two refresh changes the 25 rows of the units changed then (front end, command queue, refresh and eye finder) were rerun with `dv/mutants/run_mutants.sh` and a table of those rows: 21 killed by their tests, and m40, m49, m79 and m80 proved again. On the final RTL the refresh unit's rows were rerun the same way: m19, m50 and m51 killed, and m49, which survives its test, was not proved again (its miter reads the refresh arbiter, which did not change). The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`). `make mutants` passed as a whole on the final RTL in the continuous-integration run of `make ci` | `make mutants` |
-| Formal proofs | 32 of 32 passed in the last full run: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. On the final RTL's changes the proofs that read the changed files were rerun one by one and pass: the controller's twelve on the bank-mark change, `sched_own`, `sched_own_full` and `seq_progress` again on the refresh change, and the eye finder's nine. No proof reads the files of the last two refresh changes. `make formal` then passed as a whole on the final RTL, 32 of 32, in the continuous-integration run of `make ci` | `make formal` |
+| Unit and top-level tests | 523 rows are listed: the controller's 325 (42 of them on the reduced sizes of `make pnr`), the training unit's 180 bench, unit and model rows and the system bench's 18. On the final RTL `make test` was run as a whole on the tree before the last two test commits (the new marks tests and a fold of the refresh bench), 513 rows: 499 passed and the 14 listed rows failed as listed, with every figure of the tables above. The ten rows of the new marks tests were then run on the final tree: eight pass and `hp_marks_writes` fails at both sizes as listed. After the fold `refresh_hp_row_pb` passes and `refresh_hp_row_ranks` fails as listed | `make test` |
+| Random regression | On the RTL before the last front-end change seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun | `make regress` |
+| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. In the last CI run, on the RTL before the last front-end change, `make mutants` killed, proved or waived every row but m65 and m67, which ran past the runner's 900 s wall-clock limit (see Build and test). Run alone with the simulator's new error limit, both are killed. On the final RTL the 13 rows of the front end and the command queue were rerun with `dv/mutants/run_mutants.sh` and a table of those rows, and all 13 were killed. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| Formal proofs | 32 proofs: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. `make formal` last passed as a whole, 32 of 32, in a CI run of `make ci` on the RTL before the last front-end change, whose files no proof reads. On the final tree `make formal` passed 26 and stopped 6 (`sched_timing`, `datapath_order`, `seq_progress`, `trn_eye_stall`, `trn_ctl_bound`, `trn_ctl_reach`) at the 1,500 s wall-clock limit on a machine loaded at a load average of about 60, each still going deeper without a counterexample. The six were run again with `FORMAL_ONLY` while the load was about 30: `sched_timing`, `datapath_order`, `seq_progress` and `trn_ctl_reach` passed, and `trn_eye_stall` and `trn_ctl_bound`, which took 520 s and 499 s on an idle machine, stopped at the limit again at steps 21 of 24 and 53 of 56 with no counterexample. Both read only training-unit files, which did not change since that CI run | `make formal` |
 | Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, measured on an earlier RTL. It was not measured on the final RTL. The training unit is not measured (see Known issues) | `make coverage` |
 | Test-plan cover points | the controller's 17 of 17 items with every bin hit, measured on an earlier RTL and not on the final one. The training unit's 8 items are not measured | `make coverage` |
-| Equivalence | the synthesized netlist of the full controller is equal to the RTL, and each routed netlist of `make pnr` to its RTL | `make equiv`, `make pnr` |
+| Equivalence | the synthesized netlist of the full controller was proved equal to the RTL in the last `make equiv`, and each routed netlist of `make pnr` to its RTL in the last layout run | `make equiv`, `make pnr` |
 | Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
@@ -226,21 +232,30 @@ are listed as known issues.
 
 ## Known issues
 
-Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`. The controller's
-rows there are these:
+Failing tests and proofs, each with its reason, are listed in `dv/tests/known_issues.txt`, together with rows
+that pass under the simulator of `make test` but failed in the Verilator run of `make coverage`, whose random
+stream differs. The controller's rows there are these:
 
 - `regress_hp_all_bank` decides on the requirement's high-priority bound in all-bank refresh mode and fails.
   `regress_hp_all_bank_refab` runs the same seed against the bound of the specification and passes.
 - `hp_stream_age_cap`, at both sizes, fails because the bank marks are not released for age (below).
-- `hp_2k_rows_refresh_hot`, at the hottest MR4 rate, misses the high-priority bound in some runs, seed 4 among the listed ones (below).
+- `hp_marks_writes`, at both sizes, fails in its last step for the same reason. Writes held by the marks fill
+  the write queues, and writes of another port to an idle bank get their B only after the stream ends (below).
+- `hp_2k_rows_refresh_hot` seed 4, at the hottest MR4 rate, misses the high-priority bound (below).
 - `hp_2k_hot_sp1` seed 1, at both sizes, misses the bound of set point 1 in the same way (below).
 - `hp_2k_mr4_rise` seed 2 at the reduced sizes misses the bound when the MR4 rate rises during the read (below).
-- `hp_2k_mr4_rise` seeds 4 and 7, `hp_2k_hot_sp1` seed 2 and `hp_2k_hot_sp2` seed 1 pass under the simulator of `make test`
-  but miss the bound in the Verilator run of `make coverage`, whose random stream differs, in the ways above. At
-  set point 2 and x0.25 a REFpb is due every 16 cycles, so a whole round passes within one read.
-- `hp_long_read_hits` seeds 4 and 22, and 2 and 22 at the reduced sizes, miss the bound after an age escape closes the read's row under its last queued chunks (below).
+- `hp_long_read_hits` seeds 4 and 22, and 2 and 22 at the reduced sizes, miss the bound after an age escape
+  closes the read's row under its last queued chunks (below).
+- `refresh_hp_row_ranks`, a row of the refresh unit's bench, fails: two ranks in per-bank mode can pass the
+  device's limit of eight postponed refreshes (below).
+- Under Verilator only: `hp_2k_mr4_rise` seeds 4 and 7, `hp_2k_hot_sp1` seed 2, `hp_2k_hot_sp2` seed 1 and
+  `hp_2k_rows_refresh_hot` seed 2 pass under the simulator of `make test` and missed the bound, or failed, in
+  the coverage run, in the ways above. At set point 2 and x0.25 a REFpb is due every 16 cycles, so a whole
+  round passes within one read.
 
-The training unit has no failing row.
+The training unit's rows there are `trn_sr_step_narrow`, which loses the data of writes after a step of the
+write delay in self-refresh, and `trn_eye_keep_abort_finish`, a unit bench row of an abort that the unit's
+runner never makes (both below).
 
 Missed targets and weaknesses found by reasoning, probes or review, and not yet mended, for the controller:
 
@@ -266,35 +281,39 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 - A zero-time hang of the simulator appeared in `blackout_full_queues` on an intermediate tree while the front
   end's R order lists were changed, and was gone on a later tree without a change aimed at it. Its cause was
   not found.
-- At the synthesis's default effort the estimate of the final RTL missed the clock by 5.4 ps, on the gate of
+- At the synthesis's default effort the estimate of the RTL before the last front-end change missed the clock
+  by 5.4 ps, on the gate of
   `phy_rddata_en` by the reset input, a port-to-port path through the reset input's buffer tree, where the
   RTL before the last refresh change had 14.7 ps to spare. `make synth` therefore runs at high effort, which
-  meets the clock with 0.9 ps and spends the rest on area, so the latest paths of every kind lie within a few
+  meets the clock with 4 ps on the final RTL and spends the rest on area, so the latest paths of every kind lie within a few
   picoseconds of the limit and a small RTL change can move them either way. The layout of the reduced sizes
   keeps its own synthesis at the default effort.
-- The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a trial with
-  20 ps gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
+- The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a layout trial
+  with 20 ps, on an earlier RTL and not recorded in the tree, gave 193,426 cells against 230,304 on the same RTL. The constraint was kept as it is.
 - A steady stream of high-priority bursts on one bank keeps the bank marked with hardly a gap, and the marks
   hold best-effort ACT and PRE to that bank, over-age ones included, and start no age escape. A best-effort
   read of another row of the bank then waits for the whole stream, and best-effort writes held this way can
   fill the write queue and hold the writes of every port. `hp_stream_age_cap` fails on this (3,049 cycles
-  against 2 x `AGE_CAP` = 512, and 3,081 at the reduced sizes). Letting an over-age entry pass a mark would
+  against 2 x `AGE_CAP` = 512, and 3,081 at the reduced sizes), and so does `hp_marks_writes`, whose writes
+  to an idle bank wait 2,178 cycles (2,786 at the reduced sizes) behind full write queues. With two 2 KB reads
+  kept open back to back, best-effort reads of other rows of the bank were still open after 6,000 cycles in a
+  probe. Letting an over-age entry pass a mark would
   cost a burst a second row cycle, which the high-priority bound does not allow. A release of the marks once
   for age, each time all marks of a bank end, was tried and withdrawn: an over-age PRE passed in an age escape
   that a best-effort hit to another bank ended during tRP, the burst reopened its row, and the next escape
   closed it again (46 times in one probe, with the over-age read still at 3,078 cycles). A release within
   the bound can only come before a burst's first ACT, which a stream of hits on one row never offers.
 - The high-priority bound excludes a read of several chunks that keeps no banks (interface specification,
-  Classes): a read whose port stalled R after its handshake, and a read accepted while its port held an older
-  read without marks of the same ID or of the high-priority class. The second case takes the bound from
-  high-priority reads with IDs of their own while an older high-priority read of their port waits by ID order
-  behind a best-effort read.
+  Classes): a read whose port stalled R after its handshake, a read accepted while its port held an older
+  read without marks of the same ID or of the high-priority class, and a read split while its port holds a
+  high-priority read without marks. The last two cases take the bound from high-priority reads with IDs of
+  their own while another high-priority read of their port waits by ID order behind a best-effort read.
 - A row held for a high-priority read at a low lead, where the early REFpb went to another bank of the round
   or free banks were left, keeps its hold only until the debt is back at 8 with no room before the next
   expiry. That can be shorter than the read's row window at set points 1 and 2 and at the MR4 rates x0.5 and
   x0.25, and the forced REFpb then closes the read's row in series with the other channel's refresh:
   `hp_2k_rows_refresh_hot` seed 4 (refresh interval x0.25) takes 321 cycles against 280, with a hold of 67
-  cycles, and seeds 13 and 19 of the same test, which are not rows, took 333 and 325. Seeds 1 to 3 of that
+  cycles, and seeds 13 and 19 of the same test, run outside the list with the simulator of `make test`, took 333 and 325. Seeds 1 to 3 of that
   row and both reduced-size seeds pass. At set point 1, where a REFpb is due every 32 cycles at x0.25,
   `hp_2k_hot_sp1` seed 1 takes 233 cycles against 217 (243 at the reduced sizes).
 - An MR4 result that shortens the refresh interval during a read cuts the lead of its rank at once, and a row
@@ -306,12 +325,41 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
 - A channel queue clears a burst's bank marks when the burst's last chunk has entered, while chunks of the
   burst can still wait in the queue. An age escape can then let an over-age best-effort read close the burst's
   row under its last queued chunks, and with a forced REFpb and the over-age read's own ACT the read pays a
-  second row cycle. Over seeds 1 to 30 on the final RTL `hp_long_read_hits` misses the bound in 10 of 30 runs
+  second row cycle. Over seeds 1 to 30, run outside the list with the simulator of `make test` on the RTL before the last marks change, `hp_long_read_hits` misses the bound in 10 of 30 runs
   at full size and 3 of 30 at the reduced sizes (worst 290 and 301 cycles against 280), and the misses that
   were traced came about this way. Seeds 4 and 22, and 2 and 22 at the reduced sizes, are rows and known
   issues. Keeping each marked chunk's bank marked until the chunk issues met the bound in all of those seeds,
   but moved the MR4-rise weakness above onto a seed that passes now (`hp_2k_mr4_rise` seed 1, 265 to 321
   cycles), so it was not taken.
+- In per-bank mode a forced REFpb whose round has only banks with a row held for a high-priority read left
+  waits while the debt is below 8, or is 8 with P cycles of room before the next expiry. Where the scaled
+  interval is shorter than P (MR4 x0.25 at every set point, x0.5 at set point 2) that wait ends at the expiry
+  that brings the debt to 8 with no room, and with two ranks, whose forced REFpbs go one at a time, the
+  second can issue after the next expiry: in the refresh unit's bench (`refresh_hp_row_ranks`, two ranks,
+  set point 0 timing, an interval of 65 cycles) rank 1 reaches a debt of 9, past the device's limit of eight
+  postponed refreshes, and the refresh checker does not flag it. By reasoning the same holds at set points 1
+  and 2, and two ranks can line up at a debt of 8 this way without held rows at a `POSTPONE_MAX` of 8. Two mends
+  were tried and not taken, because each made rows fail that pass now. Holding a row only while the lead is
+  above P per enabled rank passed the row but made `hp_2k_hot_sp2` seed 1 miss the high-priority bound (190
+  cycles against 185). Also forcing an owed REFpb once the lead falls to that value hung `switch_max_debt_pb`,
+  made `hp_2k_mr4_rise` seed 1 miss the bound (308 against 280) and failed `refresh_switch_wait_pb`. A refresh
+  checker assertion that the debt stays at 8 or below would fire in `sr_entry_debt_pb`, where the round owed
+  by a self-refresh exit counts in the debt.
+- A row held for a high-priority read is kept by a flag per bank, which is cleared only when the bank has no
+  high-priority request left, where the interface specification holds it per read until that read no longer
+  counts as queued. Overlapping high-priority reads of one bank pass the hold from one to the next, also to a
+  read that arrived at a low lead, which the specification leaves unheld, so a steady high-priority stream on
+  the last bank of a round holds its REFpb to the lead limit in every round (found by reading the RTL).
+- The refresh checker does not compute P, the lead or the row window itself: it reads the refresh unit's own
+  room and early-bank signals, does not check the early forcing of a REFpb, and waives its hold and drop checks
+  whenever a switch waits, where the RTL exempts only a switch that pays debt. The front end's checker repeats
+  the RTL's own mark and stall logic, and nothing checks that a burst that should keep its banks keeps them
+  (found by reading the checkers).
+- A PHY update is dispatched without waiting for the refresh units, and a software script with a swap mark adds
+  a unit of debt; either one while a rank holds its refresh at the limit can take the debt one past it (found
+  by reasoning, not shown by a test).
+- P leaves out tRTP and assumes tRC is at most tRAS + tRPpb. A timing bank programmed otherwise can need more
+  room than P gives (found by reasoning; the specification's timing profiles are inside it).
 - Best-effort write turns can still start in the gaps between the groups of chunks of a long high-priority
   read, because the turn logic sees only queued high-priority entries. No miss of the bound has been traced to
   it.
@@ -327,10 +375,21 @@ Training unit:
   bench does not build under Verilator, which runs out of memory when it inlines the test program's tasks, and
   the system bench's Verilator build alone takes longer than the whole coverage run. `make coverage` therefore
   measures the controller only. Until it measures the unit, the unit is not released.
-- CI took 61 minutes in its last run against the aim of half an hour, most of it the controller's coverage builds,
-  and `make synth` at high effort adds about ten minutes beside them.
+- CI took 73 minutes in its last run against the aim of half an hour, most of it the controller's coverage
+  builds, and `make synth` at high effort adds about ten minutes beside them.
   The `sys_random` rows take several minutes each, so on a machine shared with other builds they can pass the
   runner's 900 s wall-clock limit: six did so in one run on a clean clone and passed when run again.
+- A step of a die's tDQS2DQ beyond `OSC_LIMIT`, as after a long self-refresh at another temperature, is held
+  as a candidate until the confirming round, and writes to that rank keep the old write offset until then. If
+  the step exceeds the margin of the write eye, the data of those writes is lost: `trn_sr_step_narrow` (a model
+  seed whose write eyes are at their floor of 14 to 18 codes) loses the data of one write of rank 1 after the
+  exit. The confirming round is requested at once, so the window lasts about one round.
+- The eye finder ignores an abort in the last two cycles of a CA sweep that keeps its results for the CS sweep,
+  so a following sweep that adds the kept results would write and report them (`trn_eye_keep_abort_finish`, a
+  unit bench row). The unit's runner never starts such a sweep after a cut, so training is not affected.
+- The formal proof of the eye finder ties its keep, add-kept and abort inputs low, so the rule that a CBT step
+  reports its status only at its end is checked by simulation alone (the unit bench, the proof properties
+  bound there, and the `trn_cut_status_*` rows).
 - `make synth-trn`, `make pnr TOP=fly_trn_top` and `make gls TOP=fly_trn_top` run outside CI. They were run
   on the final RTL.
 - A window cut at its deadline still completes the operation that an engine has taken (up to a whole point),
