@@ -213,22 +213,18 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 | Random regression | On the RTL before the last front-end change seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun | `make regress` |
 | Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. In the last CI run, on the RTL before the last front-end change, `make mutants` killed, proved or waived every row but m65 and m67, which ran past the runner's 900 s wall-clock limit (see Build and test). Run alone with the simulator's new error limit, both are killed. On the final RTL the 13 rows of the front end and the command queue were rerun with `dv/mutants/run_mutants.sh` and a table of those rows, and all 13 were killed. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
 | Formal proofs | 32 proofs: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. `make formal` last passed as a whole, 32 of 32, in a CI run of `make ci` on the RTL before the last front-end change, whose files no proof reads. On the final tree `make formal` passed 26 and stopped 6 (`sched_timing`, `datapath_order`, `seq_progress`, `trn_eye_stall`, `trn_ctl_bound`, `trn_ctl_reach`) at the 1,500 s wall-clock limit on a machine loaded at a load average of about 60, each still going deeper without a counterexample. The six were run again with `FORMAL_ONLY` while the load was about 30: `sched_timing`, `datapath_order`, `seq_progress` and `trn_ctl_reach` passed, and `trn_eye_stall` and `trn_ctl_bound`, which took 520 s and 499 s on an idle machine, stopped at the limit again at steps 21 of 24 and 53 of 56 with no counterexample. Both read only training-unit files, which did not change since that CI run | `make formal` |
-| Line and branch coverage | 99.8 % of lines (2896 of 2902) and 99.3 % of branches (1054 of 1061) of the controller's RTL, with 4 exclusions that have reasons, measured on an earlier RTL. It was not measured on the final RTL. The training unit is not measured (see Known issues) | `make coverage` |
-| Test-plan cover points | the controller's 17 of 17 items with every bin hit, measured on an earlier RTL and not on the final one. The training unit's 8 items are not measured | `make coverage` |
+| Line and branch coverage | 99.8 % of lines (3047 of 3053) and 99.5 % of branches (1116 of 1122) of the controller's RTL, with 4 exclusions that have reasons, on the final RTL. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 of 17 items with every bin hit, on the final RTL. The training unit's 8 items are not measured | `make coverage` |
 | Equivalence | the synthesized netlist of the full controller was proved equal to the RTL in the last `make equiv`, and each routed netlist of `make pnr` to its RTL in the last layout run | `make equiv`, `make pnr` |
 | Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
 The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their
 full-size rows. The rows on the reduced sizes are listed as not run, because their points fall in a reduced
-copy of the RTL and not in the shipped one. In the last full coverage run, on the final RTL in the
-continuous-integration run of `make ci`, no row failed under Verilator other than the known issues, and the
-run failed only because an exclusion still named the line that a change of the refresh unit had moved. The
-exclusion now names the line again, and no figure of that run is quoted here because its report was not
-kept. The full-size rows added since (`hp_2k_mr4_rise`, `hp_2k_hot_sp*`, `hp_2k_warm_sp*`, `hp_long_read_hits`
-4 and 22, `regress` 12) and the rows whose test changed (`hp_long_read_hits` 1, `hp_long_read_conflict`) were
-run on their own under Verilator with the coverage run's build options. Four of them miss the bound there and
-are listed as known issues.
+copy of the RTL and not in the shipped one. Its last run, on the final RTL with the test bench before the fold
+of the refresh bench, counted 271 rows, and the 9 rows that failed under Verilator are all listed as known
+issues. Five of those pass under the simulator of `make test` (`hp_2k_hot_sp1` 2, `hp_2k_hot_sp2` 1,
+`hp_2k_mr4_rise` 4 and 7, `hp_2k_rows_refresh_hot` 2), because the random streams differ.
 
 ## Known issues
 
