@@ -424,4 +424,17 @@ module fly_tb_test
     end
   end
 
+  // the beats of each port for the tests of fly_tb_tests_keep.svh; this process comes after the main
+  // one, since the simulator seeds each process of the module in the order of the source, and a
+  // process placed before it would change every test's random stream
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      keep_beats = '{default: 0};
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (tb_top.s_axi_rvalid[p] === 1'b1 && tb_top.s_axi_rready[p] === 1'b1) keep_beats[p]++;
+      end
+    end
+  end
+
 endmodule

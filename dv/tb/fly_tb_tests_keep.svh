@@ -1,18 +1,8 @@
 localparam longint KEEP_OPEN_LIMIT = 6000;
 
-// beats taken on each port
+// beats taken on each port, counted at the end of fly_tb_test.sv
 longint keep_beats[NUM_PORTS];
 longint keep_stall_beats;
-
-always @(posedge clk) begin
-  if (!rst_n) begin
-    keep_beats = '{default: 0};
-  end else begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (tb_top.s_axi_rvalid[p] === 1'b1 && tb_top.s_axi_rready[p] === 1'b1) keep_beats[p]++;
-    end
-  end
-end
 
 // any read or write open past the limit ends the test as a hang
 bit keep_watch_run;
