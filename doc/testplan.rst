@@ -4,9 +4,11 @@ Test plan
 The block is tested at the top level by a directed and random SystemVerilog testbench, with AXI and APB
 bus-functional models, a behavioral PHY model and one behavioral LPDDR4 device model per channel. A
 transaction-level reference model, written from the interface specification, supplies the expected data and
-responses. An independent timing monitor watches the PHY command outputs. The hardest units (command queue
-and scheduler) have testbenches of their own. Every test runs with assertions on and a cycle watchdog, and
-ends with a line ``TEST name PASSED`` or an error.
+responses. An independent timing monitor watches the PHY command outputs. Each device model also counts the
+refresh intervals that each of its dies is owed, by its own clock and MR4 rate, and fails the test when more
+than eight are owed (``refresh_owed``). The hardest units (command queue and scheduler) have testbenches of
+their own. Every test runs with assertions on and a cycle watchdog, and ends with a line ``TEST name PASSED``
+or an error.
 
 Timing profile
 --------------

@@ -1104,4 +1104,224 @@ module lpddr4_dev
     end
   end
 
+  // refresh debt per die, in whole intervals of the device clock
+
+  localparam int DIES = 2;
+  localparam int OWED_LIMIT = 8;
+  localparam int CREDIT_LIMIT = -8;
+
+  typedef struct {
+    int     code;
+    longint due;
+  } rate_report_t;
+
+  bit           owed_on      [RANKS];
+  bit           owed_zq      [RANKS];
+  bit           owed_in_sr   [RANKS];
+  bit           owed_fsp_op  [RANKS];
+  bit           owed_round   [RANKS] [BANKS];
+  int           owed         [RANKS] [ DIES];
+  int           owed_exit    [RANKS] [ DIES];
+  bit           owed_expired [RANKS] [ DIES];
+  longint       owed_left    [RANKS] [ DIES];
+  int           owed_code    [RANKS] [ DIES];
+  rate_report_t owed_reports [RANKS] [ DIES] [$];
+  longint       owed_cycle;
+  real          owed_edge_ns;
+
+  // interval of the die in quarters of a tck_ns cycle
+  function automatic longint owed_interval(int code);
+    int base;
+    base = ref_per_bank ? int'(tim.refi_pb) : int'(tim.refi);
+    return longint'(real'(base) * rate_scale(code) * 4.0);
+  endfunction
+
+  function automatic void owed_reset();
+    for (int r = 0; r < RANKS; r++) begin
+      owed_on[r] = 1'b0;
+      owed_zq[r] = 1'b0;
+      owed_in_sr[r] = 1'b0;
+      owed_fsp_op[r] = 1'b0;
+      for (int b = 0; b < BANKS; b++) owed_round[r][b] = 1'b0;
+      for (int d = 0; d < DIES; d++) begin
+        owed[r][d] = 0;
+        owed_exit[r][d] = 0;
+        owed_expired[r][d] = 1'b0;
+        owed_left[r][d] = 0;
+        // x1 until the first MR4 report
+        owed_code[r][d] = 3;
+        owed_reports[r][d].delete();
+      end
+    end
+  endfunction
+
+  // the controller takes a reported rate when the mrr data has reached it, and a shorter interval cuts the
+  // running count at once
+  function automatic void owed_rates();
+    longint interval;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int d = 0; d < DIES; d++) begin
+        while (owed_reports[r][d].size() > 0 && owed_reports[r][d][0].due <= owed_cycle) begin
+          owed_code[r][d] = owed_reports[r][d][0].code;
+          void'(owed_reports[r][d].pop_front());
+          interval = owed_interval(owed_code[r][d]);
+          if (owed_on[r] && interval < owed_left[r][d]) owed_left[r][d] = interval;
+        end
+      end
+    end
+  endfunction
+
+  // the count runs in power-down and stops in self-refresh
+  function automatic void owed_time(longint ticks);
+    longint interval;
+    for (int r = 0; r < RANKS; r++) begin
+      for (int d = 0; d < DIES; d++) begin
+        owed_expired[r][d] = 1'b0;
+        interval = owed_interval(owed_code[r][d]);
+        if (!owed_on[r] || owed_in_sr[r] || interval <= 0) continue;
+        owed_left[r][d] -= 4 * ticks;
+        while (owed_left[r][d] <= 0) begin
+          owed_left[r][d] += interval;
+          owed[r][d]++;
+          owed_expired[r][d] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // units owed by a self-refresh exit are paid first
+  function automatic void owed_pay(int r, int unit_count, bit above_zero);
+    int amount;
+    for (int d = 0; d < DIES; d++) begin
+      amount = unit_count;
+      if (above_zero) begin
+        if (owed[r][d] + owed_exit[r][d] <= 0) amount = 0;
+        else if (owed[r][d] + owed_exit[r][d] < amount) amount = owed[r][d] + owed_exit[r][d];
+      end
+      if (owed_exit[r][d] >= amount) begin
+        owed_exit[r][d] -= amount;
+      end else begin
+        owed[r][d] -= amount - owed_exit[r][d];
+        owed_exit[r][d] = 0;
+      end
+      // at most eight refreshes pulled in
+      if (owed[r][d] < CREDIT_LIMIT) owed[r][d] = CREDIT_LIMIT;
+    end
+  endfunction
+
+  function automatic void owed_restart(int r, int debt_units, int exit_units);
+    for (int d = 0; d < DIES; d++) begin
+      owed[r][d] = debt_units;
+      owed_exit[r][d] = exit_units;
+      owed_left[r][d] = owed_interval(owed_code[r][d]);
+    end
+    for (int b = 0; b < BANKS; b++) owed_round[r][b] = 1'b0;
+  endfunction
+
+  // a REFpb pays one unit in per-bank mode. In all-bank mode it pays nothing until eight distinct banks have
+  // made a round, which pays one unit, because that is all the die has had. A bank already done in the round
+  // pays nothing in either mode.
+  function automatic void owed_refpb(int r, int b);
+    bit all_done;
+    if (owed_round[r][b]) return;
+    owed_round[r][b] = 1'b1;
+    all_done = 1'b1;
+    for (int k = 0; k < BANKS; k++) all_done &= owed_round[r][k];
+    if (all_done) begin
+      for (int k = 0; k < BANKS; k++) owed_round[r][k] = 1'b0;
+    end
+    if (ref_per_bank) owed_pay(r, 1, 1'b0);
+    else if (all_done) owed_pay(r, 1, 1'b0);
+  endfunction
+
+  function automatic void owed_command();
+    int b;
+    b = int'(bank);
+    for (int r = 0; r < RANKS; r++) begin
+      if (!cs[r]) continue;
+
+      // accounting starts at the first act or refresh after zq calibration
+      if (owed_zq[r] && !owed_on[r] && cmd inside {CMD_ACT, CMD_REFAB, CMD_REFPB}) begin
+        owed_on[r] = 1'b1;
+        owed_restart(r, 0, 0);
+      end
+
+      case (cmd)
+        CMD_MPC:   if (op == MPC_ZQCAL_LATCH) owed_zq[r] = 1'b1;
+        CMD_REFPB: if (owed_on[r] && !$isunknown(bank) && b < BANKS) owed_refpb(r, b);
+        CMD_REFAB: begin
+          for (int k = 0; k < BANKS; k++) owed_round[r][k] = 1'b0;
+          // in per-bank mode a REFab pays up to eight units and never takes the debt below zero
+          if (owed_on[r]) owed_pay(r, ref_per_bank ? BANKS : 1, ref_per_bank);
+        end
+        CMD_SRE:   owed_in_sr[r] = 1'b1;
+        CMD_SRX: begin
+          // the exit owes one full refresh that counts not toward the limit until it is paid
+          if (owed_on[r] && owed_in_sr[r]) owed_restart(r, 0, ref_per_bank ? BANKS : 1);
+          owed_in_sr[r] = 1'b0;
+        end
+        CMD_MRW: begin
+          // a set-point change ends the running interval, one unit of debt
+          if (!$isunknown({ma, op}) && int'(ma) == MR_FSP && op[7] != owed_fsp_op[r]) begin
+            owed_fsp_op[r] = op[7];
+            if (owed_on[r] && !owed_in_sr[r]) begin
+              for (int d = 0; d < DIES; d++) begin
+                owed[r][d]++;
+                owed_expired[r][d] = 1'b1;
+                owed_left[r][d] = owed_interval(owed_code[r][d]);
+              end
+            end
+          end
+        end
+        CMD_MRR: begin
+          if (!$isunknown(ma) && int'(ma) == MR_TEMP && $onehot(cs)) begin
+            for (int d = 0; d < DIES; d++) begin
+              owed_reports[r][d].push_back(
+                  '{code: int'(mr4[r][d][2:0]),
+                  due: owed_cycle + longint'(tim.rddata_en) + longint'(tim.rdlat) + 4});
+            end
+          end
+        end
+        default:   ;
+      endcase
+    end
+  endfunction
+
+  function automatic void owed_check();
+    for (int r = 0; r < RANKS; r++) begin
+      for (int d = 0; d < (byte_mode ? DIES : 1); d++) begin
+        if (owed_expired[r][d] && owed[r][d] > OWED_LIMIT) begin
+          violation("refresh_owed", r, -1, $sformatf(
+                    "die %0d owes %0d refresh intervals at device cycle %0d (%0.3f ns), MR4 code %0d",
+                    d,
+                    owed[r][d],
+                    owed_cycle,
+                    owed_edge_ns,
+                    owed_code[r][d]
+                    ));
+        end
+      end
+    end
+  endfunction
+
+  // a refresh in the cycle of an expiry is paid before the check
+  always @(posedge clk) begin
+    real    edge_ns;
+    longint ticks;
+    edge_ns = $realtime / 1.0ns;
+    ticks   = 0;
+    if (owed_cycle > 0 && tck_ns > 0.0) ticks = longint'((edge_ns - owed_edge_ns) / tck_ns);
+    owed_edge_ns = edge_ns;
+    owed_cycle++;
+    // a dram reset clears the count
+    if (owed_cycle == 1 || dram_reset_n !== 1'b1) begin
+      owed_reset();
+    end else begin
+      owed_rates();
+      owed_time(ticks);
+      if (cmd_valid === 1'b1 && !$isunknown({cmd, cs})) owed_command();
+      owed_check();
+    end
+  end
+
 endmodule

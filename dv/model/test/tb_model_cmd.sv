@@ -597,6 +597,43 @@ module tb_model_cmd;
     verdict(u_dev.count_of("retention") > 0 && u_dev.count_of("refresh_postponed") == 0,
             "retention missed");
     $display("case retention: device %0d", u_dev.count_of("retention"));
+    verdict(u_dev.count_of("refresh_owed") == 0, "refresh_owed raised at seven intervals");
+
+    // whole intervals owed after a first REFab that pays one: eight is legal, nine is not
+    run_owed("eight owed", 1'b0, 1'b0, 10 * 640);
+    verdict(u_dev.count_of("refresh_owed") == 0, "refresh_owed raised at eight intervals owed");
+    run_owed("nine owed", 1'b0, 1'b0, 10 * 640 + 1);
+    verdict(u_dev.count_of("refresh_owed") == 1, "nine intervals owed missed");
+    $display("case refresh_owed: device %0d", u_dev.count_of("refresh_owed"));
+
+    // a set-point change ends the interval and owes one unit
+    run_owed("switch", 1'b1, 1'b0, 9 * 640 + 201);
+    verdict(u_dev.count_of("refresh_owed") == 1, "unit of a set-point change missed");
+    $display("case refresh_owed switch: device %0d", u_dev.count_of("refresh_owed"));
+    run_owed("no switch", 1'b0, 1'b0, 9 * 640 + 201);
+    verdict(u_dev.count_of("refresh_owed") == 0, "refresh_owed raised without a set-point change");
+
+    // no debt in self-refresh, and the exit's unit is not counted against the limit
+    run_owed("self-refresh", 1'b0, 1'b1, 14 * 640);
+    verdict(u_dev.count_of("refresh_owed") == 0, "debt counted in self-refresh");
+  endtask
+
+  // a REFab, an optional set-point change or self-refresh of 12 intervals, and a REFab gap cycles after the first
+  task automatic run_owed(string name, bit switch_sp, bit self_refresh, int gap);
+    longint first;
+    reset_models();
+    tim.refi = 640;
+    init_dram();
+    send(1, CMD_REFAB, 2'b01);
+    first = last_cycle;
+    if (switch_sp) send(200, CMD_MRW, 2'b01, 0, 0, 0, 13, 8'h80);
+    if (self_refresh) begin
+      send(int'(tim.rfc_ab), CMD_SRE, 2'b01);
+      send(12 * 640, CMD_SRX, 2'b01);
+      send(int'(tim.xsr), CMD_REFAB, 2'b01);
+    end
+    send(int'(first + longint'(gap) - last_cycle), CMD_REFAB, 2'b01);
+    wait_cycles(100);
   endtask
 
   // data, mode registers and frequency set points
