@@ -1155,17 +1155,25 @@ module lpddr4_dev
     end
   endfunction
 
-  // the controller takes a reported rate when the mrr data has reached it, and a shorter interval cuts the
-  // running count at once
+  // The controller takes a reported rate when the mrr data has reached it. A shorter interval cuts the running
+  // count at once. A longer one lets the running count go on to the new interval, which is the most the
+  // controller may take, because the interface leaves that case open.
   function automatic void owed_rates();
     longint interval;
+    longint previous;
     for (int r = 0; r < RANKS; r++) begin
       for (int d = 0; d < DIES; d++) begin
         while (owed_reports[r][d].size() > 0 && owed_reports[r][d][0].due <= owed_cycle) begin
+          previous = owed_interval(owed_code[r][d]);
           owed_code[r][d] = owed_reports[r][d][0].code;
           void'(owed_reports[r][d].pop_front());
           interval = owed_interval(owed_code[r][d]);
-          if (owed_on[r] && interval < owed_left[r][d]) owed_left[r][d] = interval;
+          if (!owed_on[r]) continue;
+          if (interval < previous) begin
+            if (interval < owed_left[r][d]) owed_left[r][d] = interval;
+          end else begin
+            owed_left[r][d] += interval - previous;
+          end
         end
       end
     end

@@ -589,9 +589,11 @@ module tb_model_cmd;
     $display("case refresh_postponed all-bank: device %0d", u_dev.count_of("refresh_postponed"));
     run_refresh("per-bank late", 1'b1, 3, 80 * 10, 2);
     verdict(u_dev.count_of("refresh_postponed") > 0, "per-bank postponement missed");
+    verdict(u_dev.count_of("refresh_owed") > 0, "per-bank intervals owed missed");
     $display("case refresh_postponed per-bank: device %0d", u_dev.count_of("refresh_postponed"));
     run_refresh("rate code 5 at x1", 1'b0, 5, 640, 8);
     verdict(u_dev.count_of("refresh_postponed") > 0, "postponement at code 5 missed");
+    verdict(u_dev.count_of("refresh_owed") > 0, "intervals owed at code 5 missed");
     $display("case refresh_postponed code 5: device %0d", u_dev.count_of("refresh_postponed"));
     run_refresh("retention", 1'b0, 3, 640 * 7, 2);
     verdict(u_dev.count_of("retention") > 0 && u_dev.count_of("refresh_postponed") == 0,
