@@ -71,6 +71,7 @@ module fly_refresh
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [  LIMIT_W-1:0]             rank_exit_owed   [NUM_RANKS];
   logic        [NUM_RANKS-1:0]             rank_pb_room;
+  logic        [NUM_RANKS-1:0]             rank_pair_room;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] rank_row_early;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [NUM_RANKS-1:0]             rank_pd;
@@ -235,6 +236,7 @@ module fly_refresh
         .rst_n           (rst_n),
         .enable          (rank_enable[r]),
         .per_bank        (cfg.cfg.ref_per_bank),
+        .two_ranks       (cfg.cfg.two_ranks),
         .postpone_limit  (postpone_limit),
         .pullin_limit    (cfg.cfg.pullin_max),
         .refresh_interval(refresh_interval),
@@ -276,6 +278,7 @@ module fly_refresh
         .debt            (rank_debt[r]),
         .exit_owed       (rank_exit_owed[r]),
         .pb_room         (rank_pb_room[r]),
+        .pair_room       (rank_pair_room[r]),
         .row_early       (rank_row_early[r]),
         .in_pd           (rank_pd[r]),
         .in_sr           (rank_sr[r]),

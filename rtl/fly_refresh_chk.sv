@@ -28,6 +28,7 @@ module fly_refresh_chk
     input logic        [   BANK_W-1:0]                cmd_bank,
     input logic                                       switch_wait,
     input logic        [NUM_RANKS-1:0]                pb_room,
+    input logic        [NUM_RANKS-1:0]                pair_room,
     input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] row_early,
     input logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] row_kept,
     input logic signed [   DEBT_W-1:0]                debt          [NUM_RANKS],
@@ -59,6 +60,8 @@ module fly_refresh_chk
   logic        [   BANK_W-1:0]                req_bank_q;
   logic                                       switch_wait_q;
   logic        [NUM_RANKS-1:0]                pb_room_q;
+  logic        [NUM_RANKS-1:0]                pair_room_q;
+  logic                                       row_room_out;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_row;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] open_row;
   logic        [NUM_RANKS-1:0][NUM_BANKS-1:0] hp_row_q;
@@ -83,6 +86,7 @@ module fly_refresh_chk
     req_bank_q    <= req_bank;
     switch_wait_q <= switch_wait;
     pb_room_q     <= pb_room;
+    pair_room_q   <= pair_room;
     hp_row_q      <= hp_row;
     hp_row_qq     <= hp_row_q;
   end
@@ -213,20 +217,26 @@ module fly_refresh_chk
     req_valid && !req_forced && (req_cmd == CMD_REFPB)
     |-> !bank_hp_q[req_rank][req_bank]);
 
-  // a new forced REFpb closes no row that a high-priority read opened while the debt is
-  // below 8, or 8 with room to issue before the next expiry, unless a switch waits
+  // room ran out for the requested rank: past 8, at 8 with no room before the next expiry,
+  // or with two ranks a lead too short for both ranks' REFpbs
+  assign row_room_out = (debt_q[req_rank] > DEBT_DEVICE)
+                     || ((debt_q[req_rank] == DEBT_DEVICE) && !pb_room_q[req_rank])
+                     || (two_ranks && !pair_room_q[req_rank]);
+
+  // a new forced REFpb closes no row that a high-priority read opened while there is room,
+  // unless a switch waits
   a_hp_row_spared :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_forced && (req_cmd == CMD_REFPB) && !req_kept && !switch_wait_q
     && hp_row_q[req_rank][req_bank]
-    |-> (debt_q[req_rank] > DEBT_DEVICE) || ((debt_q[req_rank] == DEBT_DEVICE) && !pb_room_q[req_rank]));
+    |-> row_room_out);
 
   // a held forced REFpb is dropped within two cycles of a high-priority ACT to its bank
   a_hp_row_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_forced && (req_cmd == CMD_REFPB) && req_kept && !switch_wait_q
     && hp_row_q[req_rank][req_bank] && hp_row_qq[req_rank][req_bank]
-    |-> (debt_q[req_rank] > DEBT_DEVICE) || ((debt_q[req_rank] == DEBT_DEVICE) && !pb_room_q[req_rank]));
+    |-> row_room_out);
 
   a_debt_paid_before_sre :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +323,7 @@ bind fly_refresh fly_refresh_chk #(
     .cmd_bank      (refr.cmd.bank),
     .switch_wait   (status.switch_wait),
     .pb_room       (rank_pb_room),
+    .pair_room     (rank_pair_room),
     .row_early     (rank_row_early),
     .row_kept      (row_kept),
     .debt          (rank_debt),

@@ -16,6 +16,7 @@ module fly_refresh_rank
     input  logic                        rst_n,
     input  logic                        enable,
     input  logic                        per_bank,
+    input  logic                        two_ranks,
     input  logic        [  LIMIT_W-1:0] postpone_limit,
     input  logic        [  LIMIT_W-1:0] pullin_limit,
     input  logic        [   REFI_W-1:0] refresh_interval,
@@ -57,6 +58,7 @@ module fly_refresh_rank
     output logic signed [   DEBT_W-1:0] debt,
     output logic        [  LIMIT_W-1:0] exit_owed,
     output logic                        pb_room,
+    output logic                        pair_room,
     output logic        [NUM_BANKS-1:0] row_early,
     output logic                        in_pd,
     output logic                        in_sr,
@@ -470,6 +472,24 @@ module fly_refresh_rank
     end
   end
 
+  // room for the other rank's forced REFpb
+  // The arbiter passes forced requests one at a time, so with two ranks a forced REFpb can wait
+  // for the other rank's before it reaches the scheduler. A held row is therefore kept only while
+  // the lead covers two windows of a forced REFpb. The two cycles added make up for the lead
+  // being a cycle old and this flag one more.
+  logic [MULT_W:0] pair_need_q;
+  logic            pair_room_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_need_q <= '0;
+      pair_room_q <= 1'b0;
+    end else begin
+      pair_need_q <= ((MULT_W + 1)'(pb_window) << 1) + (MULT_W + 1)'(2);
+      pair_room_q <= (lead_q > pair_need_q);
+    end
+  end
+
   // mr4 polling
   assign poll_on   = (poll_interval != '0);
   assign poll_tick = enable && poll_on && !sr_q && (poll_timer_q <= IDLE_W'(1));
@@ -575,8 +595,9 @@ module fly_refresh_rank
   // A forced REFpb that has only banks left whose row a high-priority read has opened
   // waits for one of them to be free, since closing the row would cost the read tRP,
   // tRFCpb and tRCD on top of its row cycle. At the device's own limit it waits only
-  // while there is room to issue before the next expiry.
-  assign row_hold_ok = per_bank && !switch_pay
+  // while there is room to issue before the next expiry, and with two ranks only while the
+  // lead leaves room for the other rank's REFpb as well.
+  assign row_hold_ok = per_bank && !switch_pay && (!two_ranks || pair_room_q)
                     && ((debt_q < DEBT_DEVICE) || (pb_room_q && (debt_q == DEBT_DEVICE)));
   assign hp_row_hold = row_hold_ok && !(|banks_spare);
   assign row_kept    = row_hold_ok ? hp_row_q : '0;
@@ -696,6 +717,7 @@ module fly_refresh_rank
   assign debt       = debt_q;
   assign exit_owed  = exit_owed_q;
   assign pb_room    = pb_room_q;
+  assign pair_room  = pair_room_q;
   assign row_early  = early_bank;
   assign in_pd      = pd_q;
   assign in_sr      = sr_q;
