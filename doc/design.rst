@@ -266,7 +266,9 @@ bus a cycle before the request showed. Neither sets it while the rank forces tha
 lead. A PRE or PREab of the bank, or the end of the request, clears it. When every bank left in the round has
 its bit set, a forced REFpb waits while the debt is below 8, or is 8 with more cycles left before the next
 expiry than a forced REFpb needs to close a row and issue. That time is registered per channel in two stages
-from the active timing bank. The first half of the interval, as the REFab window uses it, would leave too
+from the active timing bank. With two ranks the wait also needs a lead (below) of more than twice that time,
+compared in a register of its own, because the arbiter passes one forced refresh at a time and the other
+rank's can go first. The first half of the interval, as the REFab window uses it, would leave too
 little at the shortest scaled per-bank intervals. Closing a held row would cost the read tRP, tRFCpb and tRCD
 on top of the row cycle it has already paid, which the bound does not allow. A REFpb picked in the few cycles
 before the ACT reached the refresh unit is still held by the arbiter, so the arbiter drops a held REFpb whose

@@ -161,7 +161,7 @@ previous section. The per-bank rule, the marks and the changes made to them were
 cases through the RTL of the refresh unit, the command queues and the scheduler: two channels out of step, a
 debt of 8 and the room before the next expiry, the MR4 rates x0.5 and x0.25, refresh raised by a waiting
 switch, two ranks, reads longer than 2 KB, and marks released or withdrawn. N1 to N3 and N5 were shown by
-testbench runs, and N4 by a worked case.
+testbench runs, N4 by a worked case, and N6 by the refresh unit's testbench.
 
 ===== ============================================================ ======== ============================================================ ========================================
 Case  Failing case                                                 Severity Fix                                                          Covered by
@@ -204,6 +204,14 @@ N5    Releasing the marks once for age, when every mark of a bank  medium   With
       ``hp_stream_age_cap`` and best-effort reads of a second bank
       the row was closed 46 times and the over-age read still took
       3,078 cycles.
+N6    With two ranks in per-bank mode, each holding a row for a    high     A forced REFpb with two ranks waits for a held row only      ``refresh_hp_row_ranks``
+      high-priority read on the last bank of its round, at an               while the lead is above 2 x P, so both ranks' REFpbs fit
+      interval of 65 cycles (x0.25 at set point 0), both ranks              before the expiry that would take a debt past 8. The wait
+      wait to a debt of 8 and reach it at the same expiry. The              of one rank is unchanged.
+      arbiter passes the forced REFpbs one at a time, rank 1's
+      reaches the scheduler 38 cycles into the interval, a row
+      opened just before needs tRC, and rank 1 reaches a debt of
+      9, past the device's limit.
 ===== ============================================================ ======== ============================================================ ========================================
 
 Training unit

@@ -759,7 +759,9 @@ No row is held, however, when the ACT issues or the read starts to count as queu
 REFpb of that bank early, as described below, and the lead is below *P* + ``rc`` + ``rfc_pb`` + 324 cycles. A
 forced REFpb whose round has only banks with a held row left waits until one of them is free of it, as long
 as the debt is below 8, or is 8 and more than *P* cycles remain before the next expiry, where *P* is
-max(``ras`` + ``d_ras``, ``rcd`` + ``d_rcd`` + ``wtp``, ``pbr2pbr``) + ``rp_pb`` + ``d_rp`` + 32. Within the
+max(``ras`` + ``d_ras``, ``rcd`` + ``d_rcd`` + ``wtp``, ``pbr2pbr``) + ``rp_pb`` + ``d_rp`` + 32. With two
+ranks it also waits only while the lead of its rank (see below) is more than 2 x *P* cycles, because the
+forced REFpb of the other rank can reach the scheduler first and take *P* cycles. Within the
 same limits a forced REFpb that has been requested but not issued is withdrawn when a held row is opened in
 its bank. Forced refreshes raised by a waiting switch do not wait and are not withdrawn.
 

@@ -158,10 +158,10 @@ place of tRFCpb and is met.
 | Switch blackout after a REFab, after a REFpb, after a self-refresh exit | 823, 354, 551 | 694, 263, 344 | met | `make test` (`blackout_after_*`) |
 | Data-bus use, 2 KB sequential reads streamed from three ports, refresh taken out | 85 % | 99 % (64 reads per port), 98 % (256) | met | `make test` (`bandwidth_stream`) |
 | The same with refresh left in |  | 97 %, 92 % |  | `make test` (`bandwidth_stream`) |
-| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 4 ps to spare beyond the 150 ps, at the synthesis's high effort | met | `make synth` |
-| Size |  | 433,283 cells, 84,937 registers, 62,419 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
-| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 49.0 ps to spare (handshakes), commands 255.1, write data 274.0, read data 677.0 | met | `make chain` |
-| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 22.6 ps (TNS 0), hold worst slack 8.0 ps, 271,909 cells without fill and taps, 35,030 um2, 62.4 % utilization, no routed DRC violation or open, routed netlist equal to its RTL | met | `make pnr` |
+| Clock at the slow corner, synthesis estimate | 1875 ps with 150 ps kept for layout | 0 ps to spare beyond the 150 ps, at the synthesis's high effort | met | `make synth` |
+| Size |  | 433,699 cells, 84,953 registers, 62,387 um2, four 256 x 32 microcode RAM macros |  | `make synth` |
+| PHY interface across the netlists of both tops (controller 900 ps, training unit 525 ps, PHY 450 ps of the cycle) | 1875 ps with 150 ps kept for layout | 54.8 ps to spare (handshakes), commands 266.5, write data 319.5, read data 708.9 | met | `make chain` |
+| Clock after routing, reduced sizes | 1875 ps, setup at the slow corner, hold at the fast corner | setup worst slack 22.6 ps (TNS 0), hold worst slack 8.0 ps, 271,909 cells without fill and taps, 35,030 um2, 62.4 % utilization, no routed DRC violation or open, routed netlist equal to its RTL, on the RTL before the two-rank refresh change | met | `make pnr` |
 
 The blackout runs from the QUIESCE request to the first traffic command after RELEASE, and the script's own
 cycles from its first instruction to its RELEASE (`doc/testplan.rst`). In all-bank refresh mode every
@@ -177,8 +177,8 @@ six high-priority read slots of each port and channel (SLOTS_HP), and the four 2
 stay as built. The copy is synthesized, placed and
 routed from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/fly_top_layout.sdc`), which takes its clock
 and port budgets from `syn/fly_top_budget.tcl` as the synthesis constraints do, timed at the slow
-and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were run on the final
-RTL of the controller.
+and fast corners, and its routed netlist is proved equal to the copy's RTL. `make pnr` and `make gls` were last run on the
+controller's RTL before the two-rank refresh change, and not on the final RTL.
 
 ### Training unit
 
@@ -209,22 +209,23 @@ The switch pairs are 0 to 1, 1 to 2, 2 to 0, 0 to 2, 2 to 1 and 1 to 0.
 |---|---|---|
 | Lint | clean with Verilator `-Wall` and slang, with and without the checkers, on both tops | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net, on both tops | `make elab` |
-| Unit and top-level tests | 523 rows are listed: the controller's 325 (42 of them on the reduced sizes of `make pnr`), the training unit's 180 bench, unit and model rows and the system bench's 18. On the final RTL `make test` was run as a whole on the tree before the last two test commits (the new marks tests and a fold of the refresh bench), 513 rows: 499 passed and the 14 listed rows failed as listed, with every figure of the tables above. The ten rows of the new marks tests were then run on the final tree: eight pass and `hp_marks_writes` fails at both sizes as listed. After the fold `refresh_hp_row_pb` passes and `refresh_hp_row_ranks` fails as listed | `make test` |
-| Random regression | On the RTL before the last front-end change seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun | `make regress` |
-| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. In the last CI run, on the RTL before the last front-end change, `make mutants` killed, proved or waived every row but m65 and m67, which ran past the runner's 900 s wall-clock limit (see Build and test). Run alone with the simulator's new error limit, both are killed. On the final RTL the 13 rows of the front end and the command queue were rerun with `dv/mutants/run_mutants.sh` and a table of those rows, and all 13 were killed. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
+| Unit and top-level tests | 523 rows are listed: the controller's 325 (42 of them on the reduced sizes of `make pnr`), the training unit's 180 bench, unit and model rows and the system bench's 18. On the final RTL `make test` was run as a whole with a refresh checker assertion on the debt limit that was then taken out: 507 rows passed, the 15 listed rows failed as listed, and `cover_refresh_ab` failed on that assertion alone. After it was taken out, `cover_refresh_ab`, `cover_refresh_pb`, the refresh unit's rows, `modes_two_ranks`, `switch_timeout_abort` and `sr_entry_debt_pb` were run again, 33 rows, and all passed | `make test` |
+| Random regression | On the RTL before the last front-end change seeds 1 to 48 were run and passed, with the high-priority bound deciding in per-bank mode (worst 104, 58, 47 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 101, 53, with nine all-bank seeds past the requirement's bound and none past that of the specification). Seed 12 passes since the bound checker leaves out a read that meets the REFab of a waiting switch, and is also a row of the test list. On the RTL before the last two refresh changes 24 of 24 seeds passed (`SEEDS=24`), with the high-priority bound deciding in per-bank mode (worst 99, 59, 44 cycles at set points 0, 1, 2) and both all-bank bounds printed in all-bank mode (worst 180, 83, 53). All 200 seeds last passed on the RTL before the high-priority burst marks and were not rerun. No seed was run on the final RTL, whose two-rank refresh change acts in the two-rank seeds | `make regress` |
+| Mutants | 82 rows in three draws: on the controller 52 rows, 44 killed, 5 proved equivalent, 3 waived (m45 left the table with the line it mutated); on the training unit 30 rows, 26 killed, 2 proved equivalent, 2 waived. In the last CI run, on the RTL before the last front-end change, `make mutants` killed, proved or waived every row but m65 and m67, which ran past the runner's 900 s wall-clock limit (see Build and test). Run alone with the simulator's new error limit, both are killed. On the RTL before the two-rank refresh change the 13 rows of the front end and the command queue were rerun with `dv/mutants/run_mutants.sh` and a table of those rows, and all 13 were killed, and on the final RTL the four rows of the refresh files were rerun the same way: m19, m50 and m51 killed, m49 proved equivalent. The proofs are unbounded miter proofs that `make mutants` reruns (`dv/mutants/proved.txt`, `dv/mutants/equiv/`), and every waiver has its reason (`dv/mutants/waived.txt`) | `make mutants` |
 | Formal proofs | 32 proofs: the controller's 12 and the training unit's 20 (mux ownership with the owner queue, no tracked code changing under a burst with the real code store, the divider against a reference, commands only inside the window, the window bound, and the eye finder against a reference function, re-centring included), with the depths and sizes in `formal/README.rst`. `make formal` last passed as a whole, 32 of 32, in a CI run of `make ci` on the RTL before the last front-end change, whose files no proof reads. On the final tree `make formal` passed 26 and stopped 6 (`sched_timing`, `datapath_order`, `seq_progress`, `trn_eye_stall`, `trn_ctl_bound`, `trn_ctl_reach`) at the 1,500 s wall-clock limit on a machine loaded at a load average of about 60, each still going deeper without a counterexample. The six were run again with `FORMAL_ONLY` while the load was about 30: `sched_timing`, `datapath_order`, `seq_progress` and `trn_ctl_reach` passed, and `trn_eye_stall` and `trn_ctl_bound`, which took 520 s and 499 s on an idle machine, stopped at the limit again at steps 21 of 24 and 53 of 56 with no counterexample. Both read only training-unit files, which did not change since that CI run | `make formal` |
-| Line and branch coverage | 99.8 % of lines (3047 of 3053) and 99.5 % of branches (1116 of 1122) of the controller's RTL, with 4 exclusions that have reasons, on the final RTL. The training unit is not measured (see Known issues) | `make coverage` |
-| Test-plan cover points | the controller's 17 of 17 items with every bin hit, on the final RTL. The training unit's 8 items are not measured | `make coverage` |
+| Line and branch coverage | 99.8 % of lines (3054 of 3060) and 99.5 % of branches (1118 of 1124) of the controller's RTL, with 4 exclusions that have reasons, on the final RTL, in a run in which `cover_refresh_ab` failed on the refresh checker assertion that was then taken out and was not counted. The training unit is not measured (see Known issues) | `make coverage` |
+| Test-plan cover points | the controller's 17 items: 16 with every bin hit on the final RTL in the same run, and the per-bank refresh item with 4 of 5 bins, its bin of a debt below -8 missed because `cover_refresh_ab`, which reaches it, was not counted in that run (all 17 were hit in the run before). The training unit's 8 items are not measured | `make coverage` |
 | Equivalence | the synthesized netlist of the full controller was proved equal to the RTL in the last `make equiv`, and each routed netlist of `make pnr` to its RTL in the last layout run | `make equiv`, `make pnr` |
-| Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
+| Gate-level tests | `smoke` and `write_readback` pass on the controller's routed netlist of the reduced sizes, laid out from the RTL before the two-rank refresh change, and `trn_powerup` on the training unit's routed netlist, from unknown state, with every control output known after reset | `make gls`, `make gls TOP=fly_trn_top` |
 | Murphi models of the queue ordering rules | pass: the message model in 212,185 states (9 s) and the pipeline model in 347,894 states (38 s), and each of the eight planted model faults, three in the pipeline model and five in the message model, gives its expected counterexample; the run took two minutes on a loaded machine | `make model` (outside CI) |
 
 The coverage run rebuilds every testbench of the controller's two lists with Verilator and reruns their
 full-size rows. The rows on the reduced sizes are listed as not run, because their points fall in a reduced
-copy of the RTL and not in the shipped one. Its last run, on the final RTL with the test bench before the fold
-of the refresh bench, counted 271 rows, and the 9 rows that failed under Verilator are all listed as known
-issues. Five of those pass under the simulator of `make test` (`hp_2k_hot_sp1` 2, `hp_2k_hot_sp2` 1,
-`hp_2k_mr4_rise` 4 and 7, `hp_2k_rows_refresh_hot` 2), because the random streams differ.
+copy of the RTL and not in the shipped one. Its last run, on the final RTL with the refresh checker assertion
+named above, counted 271 rows. Nine failed under Verilator: `cover_refresh_ab` on that assertion alone, and
+eight rows that are listed as known issues, five of which pass under the simulator of `make test`
+(`hp_2k_hot_sp1` 2, `hp_2k_hot_sp2` 1, `hp_2k_mr4_rise` 4 and 7, `hp_2k_rows_refresh_hot` 2), because the
+random streams differ.
 
 ## Known issues
 
@@ -242,8 +243,6 @@ stream differs. The controller's rows there are these:
 - `hp_2k_mr4_rise` seed 2 at the reduced sizes misses the bound when the MR4 rate rises during the read (below).
 - `hp_long_read_hits` seeds 4 and 22, and 2 and 22 at the reduced sizes, miss the bound after an age escape
   closes the read's row under its last queued chunks (below).
-- `refresh_hp_row_ranks`, a row of the refresh unit's bench, fails: two ranks in per-bank mode can pass the
-  device's limit of eight postponed refreshes (below).
 - Under Verilator only: `hp_2k_mr4_rise` seeds 4 and 7, `hp_2k_hot_sp1` seed 2, `hp_2k_hot_sp2` seed 1 and
   `hp_2k_rows_refresh_hot` seed 2 pass under the simulator of `make test` and missed the bound, or failed, in
   the coverage run, in the ways above. At set point 2 and x0.25 a REFpb is due every 16 cycles, so a whole
@@ -281,7 +280,7 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
   by 5.4 ps, on the gate of
   `phy_rddata_en` by the reset input, a port-to-port path through the reset input's buffer tree, where the
   RTL before the last refresh change had 14.7 ps to spare. `make synth` therefore runs at high effort, which
-  meets the clock with 4 ps on the final RTL and spends the rest on area, so the latest paths of every kind lie within a few
+  meets the clock with 0 ps to spare on the final RTL (4 ps before the two-rank refresh change, whose logic is not on the latest path) and spends the rest on area, so the latest paths of every kind lie within a few
   picoseconds of the limit and a small RTL change can move them either way. The layout of the reduced sizes
   keeps its own synthesis at the default effort.
 - The 50 ps clock uncertainty also applies to hold, which makes the router add many hold buffers: a layout trial
@@ -316,31 +315,42 @@ Missed targets and weaknesses found by reasoning, probes or review, and not yet 
   held for the row window at the old rate is then kept only until the debt reaches 8 at the new rate, so a
   REFpb can close it mid-read. `hp_2k_mr4_rise` at the reduced sizes, seed 2, shows it: one channel refreshes
   the read's bank before its ACT, and the other closes the read's open row for a REFpb after the new rate was
-  polled, so the read takes 353 cycles against 280. The interface specification does not exclude such a read
-  from the bound.
+  polled, so the read takes 353 cycles against 280. Seeds 11, 12 and 14 of the same test at full size, run
+  outside the list with the simulator of `make test` on the same RTL as the count below, took 294, 320 and 325
+  cycles (3 of seeds 1 to 16). The
+  interface specification does not exclude such a read from the bound.
 - A channel queue clears a burst's bank marks when the burst's last chunk has entered, while chunks of the
   burst can still wait in the queue. An age escape can then let an over-age best-effort read close the burst's
   row under its last queued chunks, and with a forced REFpb and the over-age read's own ACT the read pays a
   second row cycle. Over seeds 1 to 30, run outside the list with the simulator of `make test` on the RTL before the last marks change, `hp_long_read_hits` misses the bound in 10 of 30 runs
   at full size and 3 of 30 at the reduced sizes (worst 290 and 301 cycles against 280), and the misses that
-  were traced came about this way. Seeds 4 and 22, and 2 and 22 at the reduced sizes, are rows and known
-  issues. Keeping each marked chunk's bank marked until the chunk issues met the bound in all of those seeds,
-  but moved the MR4-rise weakness above onto a seed that passes now (`hp_2k_mr4_rise` seed 1, 265 to 321
-  cycles), so it was not taken.
+  were traced came about this way. The count was repeated on the RTL before the two-rank refresh change, which
+  acts as the final RTL with one rank, as these tests run: at full size seeds
+  4, 8, 18, 20, 22, 23, 24, 25, 26 and 29 miss (281 to 290 cycles), and at the reduced sizes seeds 2, 8 and 22
+  (301, 295, 291). Seeds 4 and 22, and 2 and 22 at the reduced sizes, are rows and known issues. Keeping each
+  marked chunk's bank marked until the chunk issues met the bound in seeds 1 to 30 at full size, but alone it
+  made 9 of the 12 passing `hp_2k_mr4_rise` rows miss (298 to 337 cycles). Together with a lead counted at the
+  hottest MR4 rate while polling is on and an early REFpb forced also while free banks are left, it met the
+  bound in every `hp_long_read_hits`, `hp_2k_mr4_rise` and `hp_2k_rows_refresh_hot` row at full size, but made
+  `hp_2k_rows_refresh_hot` seed 1 and `hp_2k_hot_sp2` seed 1 at the reduced sizes miss (353 and 187 cycles),
+  so neither was taken.
 - In per-bank mode a forced REFpb whose round has only banks with a row held for a high-priority read left
   waits while the debt is below 8, or is 8 with P cycles of room before the next expiry. Where the scaled
   interval is shorter than P (MR4 x0.25 at every set point, x0.5 at set point 2) that wait ends at the expiry
-  that brings the debt to 8 with no room, and with two ranks, whose forced REFpbs go one at a time, the
-  second can issue after the next expiry: in the refresh unit's bench (`refresh_hp_row_ranks`, two ranks,
-  set point 0 timing, an interval of 65 cycles) rank 1 reaches a debt of 9, past the device's limit of eight
-  postponed refreshes, and the refresh checker does not flag it. By reasoning the same holds at set points 1
-  and 2, and two ranks can line up at a debt of 8 this way without held rows at a `POSTPONE_MAX` of 8. Two mends
-  were tried and not taken, because each made rows fail that pass now. Holding a row only while the lead is
-  above P per enabled rank passed the row but made `hp_2k_hot_sp2` seed 1 miss the high-priority bound (190
-  cycles against 185). Also forcing an owed REFpb once the lead falls to that value hung `switch_max_debt_pb`,
-  made `hp_2k_mr4_rise` seed 1 miss the bound (308 against 280) and failed `refresh_switch_wait_pb`. A refresh
-  checker assertion that the debt stays at 8 or below would fire in `sr_entry_debt_pb`, where the round owed
-  by a self-refresh exit counts in the debt.
+  that brings the debt to 8 with no room, and a REFpb that must first close the held row can then issue after
+  the next expiry, one past the device's limit of eight postponed refreshes. With two ranks, whose forced
+  REFpbs the arbiter passes one at a time, a held row is therefore kept only while the lead covers two forced
+  REFpbs, and `refresh_hp_row_ranks` keeps both ranks at a debt of 8 or below. With one rank the case is found
+  by reasoning only: after that expiry the REFpb needs about 40 of the 65 cycles of the interval at set point 0,
+  26 of 32 at set point 1 and 16 of 16 at set point 2 (x0.25), so set point 2 has no margin, and no test drives
+  it. Holding a row with one rank only while the lead is above P made `hp_2k_hot_sp2` seed 1 miss the
+  high-priority bound (190 cycles against 185) and was not taken. By reasoning also, two ranks can line up at
+  a debt of 8 at one expiry without held rows at a `POSTPONE_MAX` of 8, and the second forced REFpb can then
+  issue after the next expiry.
+- The refresh checker does not check a rank's debt against the device's limit of 8, because it cannot see a
+  script's refresh hold, which may take the debt past 8 (`cover_refresh_ab` holds refresh for 3,600 cycles).
+  The refresh unit's bench checks the debt of its own cases, and the device models count the intervals owed to
+  each die on their own (`refresh_owed`, `dv/model/README.rst`).
 - A row held for a high-priority read is kept by a flag per bank, which is cleared only when the bank has no
   high-priority request left, where the interface specification holds it per read until that read no longer
   counts as queued. Overlapping high-priority reads of one bank pass the hold from one to the next, also to a
